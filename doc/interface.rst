@@ -1,0 +1,633 @@
+Kaposvar-CHOL interface specification
+=====================================
+
+Kaposvar-CHOL factors batches of INT16 symmetric positive-definite matrices of
+order 1 to 16 into their Cholesky factors. Four clients share one copy of the
+block. Each client owns a descriptor ring in system memory, an address window,
+a weight, a pivot threshold and an interrupt line. The block reads descriptors
+and matrices through one 256-bit AXI4 manager port, writes the factor, the
+diagonal reciprocals and a completion record back through the same port, and
+is programmed through a 32-bit APB subordinate port.
+
+This document specifies everything that can be seen at the ports. It is the
+reference from which the transaction-level model and the tests are written.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. The block has one clock and one
+active-low asynchronous reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 333 MHz nominal
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``inst_id_i``
+     - in
+     - 8
+     - Instance number strap, read back in ``INSTANCE``
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB protection, bit 0 is the privileged flag
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB completion and error
+   * - ``m_axi_aw*_o``, ``m_axi_awready_i``
+     - out, in
+     - see below
+     - AXI4 write address channel
+   * - ``m_axi_w*_o``, ``m_axi_wready_i``
+     - out, in
+     - see below
+     - AXI4 write data channel
+   * - ``m_axi_b*_i``, ``m_axi_bready_o``
+     - in, out
+     - see below
+     - AXI4 write response channel
+   * - ``m_axi_ar*_o``, ``m_axi_arready_i``
+     - out, in
+     - see below
+     - AXI4 read address channel
+   * - ``m_axi_r*_i``, ``m_axi_rready_o``
+     - in, out
+     - see below
+     - AXI4 read data channel
+   * - ``irq_o``
+     - out
+     - 4
+     - Interrupt line of each client, active high, level
+
+The AXI4 port has 32-bit addresses, 256-bit data and 4-bit IDs. The signals
+are ``id``, ``addr``, ``len``, ``size``, ``burst``, ``lock``, ``cache``,
+``prot`` and ``qos`` on AW and AR, ``data``, ``strb`` and ``last`` on W,
+``id`` and ``resp`` on B, and ``id``, ``data``, ``resp`` and ``last`` on R,
+each with the usual valid and ready. Every request has ``size`` 5 (32 bytes),
+``burst`` INCR, ``lock`` 0, ``cache`` 0, ``prot`` 0 and ``qos`` 0. Every
+address is a multiple of 32 bytes.
+
+Clock and reset
+---------------
+
+``rst_ni`` is asserted asynchronously and released through a two-stage
+synchronizer inside the block, so the block leaves reset on the second rising
+edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low or the
+synchronizer has not yet released, ``pready_o``, every AXI valid and ready
+output and every ``irq_o`` bit are low. No port therefore accepts a transfer
+while the logic behind it is in reset.
+
+An APB transfer that is in its access phase when the block leaves reset is
+completed with wait states and is carried out. An APB access that starts in
+the first cycle after ``rst_ni`` rises therefore succeeds.
+
+Reset returns every register to its reset value and disables every client.
+Work in flight is discarded and no record is written for it. The system must
+reset the AXI interconnect together with the block, because a reset in the
+middle of a burst leaves that burst unfinished.
+
+APB and registers
+-----------------
+
+The APB port is an APB4 subordinate without wait states once reset has been
+released. ``pready_o`` is high in every access phase. Every access is a full
+32-bit word. A write whose ``pstrb_i`` is not ``4'hf`` is refused.
+
+A refused access returns ``pslverr_o`` high and has no effect. A refused read
+returns zero. The rules that refuse an access are given in the access column
+of the register tables.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B430100
+     - Block identifier and version
+   * - 0x004
+     - ``INSTANCE``
+     - RO
+     - strap
+     - [7:0] value of ``inst_id_i``
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - 0x04300810
+     - [7:0] slots (16), [15:8] dot units (8), [23:16] job tags (48), [31:24] clients (4)
+   * - 0x00C
+     - ``IRQ_SUMMARY``
+     - RO
+     - 0
+     - [3:0] current level of each ``irq_o`` bit
+
+Writes to read-only registers are refused.
+
+Client registers
+~~~~~~~~~~~~~~~~
+
+Client ``c`` (0 to 3) has its registers at ``0x100 + 0x40 * c`` plus the
+offset below. "Drained" is the ``DRAINED`` bit of ``STATUS``. "Privileged"
+means ``pprot_i[0]`` is set. Any offset in a client block that is not listed,
+and any address above 0x1FF or between 0x010 and 0x0FF, is unmapped, and an
+access to it is refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``
+   * - 0x04
+     - ``STATUS``
+     - RO
+     - 0x2
+     - [0] ``ENABLED``, [1] ``DRAINED``, [2] ``HALTED``, [5:4] ``HALT_CAUSE``
+   * - 0x08
+     - ``RING_BASE``
+     - RW, only while drained
+     - 0
+     - [31:5] ring address, [4:0] read as zero
+   * - 0x0C
+     - ``RING_SIZE``
+     - RW, only while drained
+     - 0
+     - [12:0] number of ring entries, 2 to 4096
+   * - 0x10
+     - ``HEAD``
+     - RO
+     - 0
+     - [11:0] index of the oldest entry whose record is not yet written
+   * - 0x14
+     - ``TAIL``
+     - RW
+     - 0
+     - [11:0] index one past the last entry given to the block
+   * - 0x18
+     - ``WIN_BASE``
+     - RW, privileged, only while drained
+     - 0
+     - [31:5] lowest address of the window, [4:0] read as zero
+   * - 0x1C
+     - ``WIN_LIMIT``
+     - RW, privileged, only while drained
+     - 0
+     - [31:5] first address above the window, [4:0] read as zero
+   * - 0x20
+     - ``WEIGHT``
+     - RW, privileged
+     - 1
+     - [3:0] scheduling weight, 1 to 15
+   * - 0x24
+     - ``EPSILON``
+     - RW
+     - 0
+     - [15:0] pivot threshold, unsigned, in units of 2^-8 of one LSB of A
+   * - 0x28
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] ``DONE``, [1] ``ERROR``, [2] ``DRAINED``
+   * - 0x2C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [2:0] enable of each ``IRQ_STATUS`` bit
+   * - 0x30
+     - ``FAIL_INDEX``
+     - RO
+     - 0
+     - [11:0] ring index latched when the client halted
+
+The access rules are as follows.
+
+* A write to ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` or ``WIN_LIMIT`` while
+  the client is not drained is refused.
+* A write to ``WIN_BASE``, ``WIN_LIMIT`` or ``WEIGHT`` without the privileged
+  flag is refused. Reads need no privilege.
+* A write of ``RING_SIZE`` outside 2 to 4096, of ``WEIGHT`` outside 1 to 15,
+  or of ``TAIL`` at or above ``RING_SIZE``, is refused.
+* A write of ``CTRL`` with ``ENABLE`` set is refused unless the client is
+  drained and the whole ring, ``RING_BASE`` to ``RING_BASE + 32 *
+  RING_SIZE``, lies inside the window. A write that sets ``ENABLE`` on a
+  client that is already enabled is refused too. A write with ``ENABLE``
+  clear is always accepted.
+* A write to ``RING_BASE`` or ``RING_SIZE`` sets ``HEAD``, ``TAIL`` and the
+  fetch and dispatch positions to 0, sets the phase to 1, and clears
+  ``HALTED``, ``HALT_CAUSE`` and ``FAIL_INDEX``.
+* A write of 1 to a bit of ``IRQ_STATUS`` clears it. A bit that is set by
+  the hardware in the same cycle stays set.
+
+``STATUS.DRAINED`` is 1 when the client is not enabled and nothing of the
+client is outstanding in the block: no descriptor fetch, no dispatched job and
+no record write. It is 1 after reset. ``STATUS.ENABLED`` reads ``CTRL.ENABLE``.
+
+``IRQ_STATUS.DONE`` is set when a record write response of the client
+returns, ``ERROR`` when the client halts, and ``DRAINED`` when the client
+becomes drained after being enabled.
+
+``irq_o[c]`` is high while any bit of client ``c``'s ``IRQ_STATUS`` is set
+together with its bit in ``IRQ_ENABLE``.
+
+Rings, descriptors and records
+------------------------------
+
+Ring protocol
+~~~~~~~~~~~~~
+
+A ring is an array of ``RING_SIZE`` entries of 32 bytes at ``RING_BASE``.
+Software writes descriptors into the entries from ``TAIL`` on and then writes
+``TAIL`` with the index one past the last new entry, modulo ``RING_SIZE``.
+The entries from ``HEAD`` up to, not including, ``TAIL`` belong to the block.
+Software must keep at least one entry free, so ``TAIL`` never catches up with
+``HEAD`` from behind. The ring is empty when ``HEAD`` equals ``TAIL``.
+
+While the client is enabled, the block reads the entries from its fetch
+position up to ``TAIL`` into an eight-entry prefetch queue. It reads in bursts
+of up to eight entries that never cross a 256-byte boundary or the end of the
+ring, and it starts a new read when at least four entries of the queue are
+free. Descriptors are dispatched from the queue in ring order.
+
+When a job is complete, its 32-byte record is written over its own ring
+entry. Records of one client are written in ring order. ``HEAD`` advances by
+one for each record whose write response has returned, and never past a record
+whose response has not returned.
+
+The block keeps a phase bit per client. It is 1 after a write to ``RING_BASE``
+or ``RING_SIZE`` and toggles each time the fetch position wraps from
+``RING_SIZE - 1`` to 0. Each record carries the phase that was current when
+its descriptor was fetched, so the records of the first pass through the ring
+carry 1, those of the second pass 0, and so on. Software that zeroes its ring
+before use can poll the phase bit of the entry it is waiting for.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is eight little-endian 32-bit words. Words 5 to 7 are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [3:0]
+     - ``OPCODE``
+     - 0 factor, 1 factor and solve, other values invalid
+   * - 0
+     - [12:8]
+     - ``ORDER``
+     - Matrix order n, 1 to 16
+   * - 0
+     - [19:16]
+     - ``AFRAC``
+     - Fraction bits f of A, even, 0 to 14
+   * - 0
+     - [22:20]
+     - ``NRHS``
+     - Number of right-hand sides of a solve, 1 to 4
+   * - 0
+     - [27:24]
+     - ``BFRAC``
+     - Fraction bits of the right-hand sides of a solve
+   * - 1
+     - [15:0]
+     - ``USER_TAG``
+     - Copied into the record
+   * - 2
+     - [31:0]
+     - ``A_ADDR``
+     - Address of the packed A
+   * - 3
+     - [31:0]
+     - ``L_ADDR``
+     - Address of the packed L and the reciprocals
+   * - 4
+     - [31:0]
+     - ``B_ADDR``
+     - Address of the right-hand sides of a solve
+
+The other bits of word 0 and the upper half of word 1 are ignored.
+
+A descriptor is invalid, and completes with ``BAD_DESC`` without any AXI
+request, when any of the following holds: ``OPCODE`` is not 0 (this release
+does not implement the solve opcode, see the last section), ``ORDER`` is 0 or
+above 16, ``AFRAC`` is odd or above 14, or ``A_ADDR`` or ``L_ADDR`` is not a
+multiple of 32.
+
+A valid descriptor completes with ``WINDOW_ERR`` without any AXI request when
+one of its ranges is not inside the client's window. The A range is ``A_ADDR``
+to ``A_ADDR + n(n+1)``, and the L range is ``L_ADDR`` to ``L_ADDR + R + 4n``,
+where ``R`` is ``n(n+1)`` rounded up to a multiple of 32. A range ``[a, b)``
+is inside the window when ``a >= WIN_BASE`` and ``b <= WIN_LIMIT``, computed
+without overflow.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+The record is written with one 32-byte single-beat write over the job's ring
+entry, all strobes set. Words 2 to 7 are written as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [0]
+     - ``PHASE``
+     - Phase bit of the ring pass
+   * - 0
+     - [6:4]
+     - ``STATUS``
+     - 0 ``DONE``, 1 ``NOT_PD``, 2 ``READ_ERR``, 3 ``WRITE_ERR``, 4 ``WINDOW_ERR``, 5 ``BAD_DESC``
+   * - 0
+     - [7]
+     - ``SAT``
+     - An element of L or a reciprocal was saturated
+   * - 0
+     - [11:8]
+     - ``FAIL_COL``
+     - Column whose pivot failed, valid with ``NOT_PD``, otherwise 0
+   * - 0
+     - [20:16]
+     - ``LFRAC``
+     - Fraction bits of the returned L, 15 - s + f/2
+   * - 1
+     - [15:0]
+     - ``USER_TAG``
+     - Copied from the descriptor
+
+All other bits are zero. ``SAT`` and ``LFRAC`` are zero for ``READ_ERR``,
+``WINDOW_ERR`` and ``BAD_DESC``. ``SAT`` is set when any internal element of
+L, as defined under numerics, was clipped by a saturation, or when any element
+written to memory was clipped to INT16.
+
+When a job fails for more than one reason, the status is the first that
+applies in this order: ``BAD_DESC``, ``WINDOW_ERR``, ``READ_ERR``,
+``WRITE_ERR``, ``NOT_PD``, ``DONE``.
+
+Memory layouts
+--------------
+
+A is the packed lower triangle of an n by n matrix in row-major order:
+element (i, k), k <= i, is the INT16 at byte ``A_ADDR + i(i+1) + 2k``, little
+endian. A has ``n(n+1)/2`` elements. The block reads whole 32-byte beats
+covering ``A_ADDR`` to ``A_ADDR + n(n+1)`` rounded up to 32 bytes, and ignores
+the bytes past the triangle.
+
+L is written in the same packed layout at ``L_ADDR``. The reciprocal of
+diagonal j is the 32-bit word at ``L_ADDR + R + 4j``, where ``R`` is
+``n(n+1)`` rounded up to a multiple of 32. Every write carries byte strobes
+that cover only bytes of L and of the reciprocals, so every other byte of
+memory is left unchanged. A job that ends ``NOT_PD`` at column j writes rows 0
+to j-1 of L and nothing else. A job that ends ``READ_ERR``, ``WINDOW_ERR`` or
+``BAD_DESC`` writes nothing but its record.
+
+Numerics
+--------
+
+Notation
+~~~~~~~~
+
+All quantities are integers. ``a >> k`` is an arithmetic shift right, which
+rounds toward minus infinity, and ``a << k`` is exact. ``sat_w(x)`` clips x to
+the signed range ``-2^(w-1)`` to ``2^(w-1) - 1``. ``bitlen(x)`` is the number
+of bits of a positive x, so ``bitlen(1) = 1``. A is the array of INT16 input
+elements a_ik and f its fraction bits, so the real matrix is ``a / 2^f``.
+
+Scale of the matrix
+~~~~~~~~~~~~~~~~~~~
+
+The shift s of a matrix is ``ceil(bitlen(max(D, 1)) / 2)``, where D is the
+largest diagonal element of A as a signed value, so s lies from 1 to 8. The
+returned L has ``LFRAC = 15 - s + f/2`` fraction bits. For an SPD input every
+element of the returned L then fits INT16.
+
+Inside the block every element of L is held as a 20-bit signed value with four
+fraction bits more than the returned L, written L' below. Elements of A enter
+the arithmetic aligned to 48 bits as ``al(a) = sat_48(a << (38 - 2s))``.
+
+Factorization
+~~~~~~~~~~~~~
+
+The pivots d_j, the residuals r_ij and the internal factor L' are computed as
+follows, for columns j from 0 to n-1 in order. Sums are exact.
+
+* ``d_0 = al(a_00)``.
+* For j >= 1, ``p_j = sat_48(al(a_jj) - sum_{k<j-1} L'_jk^2)`` and ``d_j =
+  sat_48(p_j - L'_j,j-1^2)``.
+* The pivot test passes when ``d_j > EPS << (30 - 2s)``, where ``EPS`` is the
+  client's ``EPSILON`` register sampled when the matrix enters its slot. A
+  pivot that fails ends the job with ``NOT_PD`` and ``FAIL_COL = j``, and
+  nothing of column j or later is computed or written.
+* The square-root unit, below, takes d_j and returns ``(RCP_j, SQ_j, h_j)``.
+* ``L'_jj`` is ``min(SQ_j << (h_j - 10), 2^19 - 1)`` when ``h_j >= 10`` and
+  ``min((SQ_j + 2^(9 - h_j)) >> (10 - h_j), 2^19 - 1)`` otherwise.
+* For every row i from j+1 to n-1, ``r_ij = sat_48(al(a_ij) - sum_{k<j} L'_ik
+  L'_jk)``.
+* With ``q = h_j + 4``, the window ``w_ij`` is ``sat_24(r_ij >> q)`` when q >=
+  0 and ``sat_24(r_ij << -q)`` when q < 0.
+* ``L'_ij = sat_20((w_ij * RCP_j + 2^20) >> 21)``.
+
+The returned element is ``L_ik = sat_16((L'_ik + 8) >> 4)`` for k <= i.
+
+Square-root unit
+~~~~~~~~~~~~~~~~
+
+For a pivot d >= 1, let b = ``bitlen(d)`` and ``E = b - 16`` when b is even,
+``E = b - 15`` when b is odd. The mantissa m is ``d << -E`` when E <= 0 and
+``(d + 2^(E-1)) >> E`` when E > 0. When that rounding gives ``m = 2^16``, m
+becomes ``2^14`` and E grows by 2. Then m lies from ``2^14`` to ``2^16 - 1``
+and ``h = E / 2``.
+
+The seed table has entries ``T[i] = floor(2^10 * sqrt(128 / (i + 0.5)) +
+0.5)`` for i from 32 to 127, computed in double precision. With ``y0 = T[m
+>> 9]``, the two Newton steps are
+
+* ``t0 = (m * y0 * y0) >> 16``, ``y1 = (y0 * (3 * 2^20 - t0)) >> 15``,
+* ``t1 = (m * ((y1 * y1) >> 2)) >> 16``, ``y2 = (y1 * (3 * 2^30 - t1)) >>
+  19``,
+
+and the outputs are ``RCP = min((y2 + 2^10) >> 11, 2^18 - 1)``, ``SQ =
+min((m * y2 + 2^25) >> 26, 2^18 - 1)`` and h. ``RCP * 2^-17`` approximates
+``1/sqrt(m * 2^-16)`` and ``SQ * 2^-18`` approximates ``sqrt(m * 2^-16)``,
+each within one unit of its last place for every m.
+
+Reciprocals in memory
+~~~~~~~~~~~~~~~~~~~~~
+
+The word written for diagonal j holds ``RCP_j`` in bits [17:0] and the signed
+exponent ``X_j = f/2 - s - h_j - 6`` in bits [31:24]. Bits [23:18] are zero.
+``RCP_j * 2^X_j`` approximates the reciprocal of the real value of diagonal
+element j of L.
+
+Saturation
+~~~~~~~~~~
+
+``SAT`` is set when ``L'_jj`` was clipped at ``2^19 - 1``, when ``sat_24`` or
+``sat_20`` clipped any ``w_ij`` or ``L'_ij``, or when ``sat_16`` clipped a
+returned element. Clipping by ``sat_48`` and ``RCP`` or ``SQ`` reaching their
+limits do not set it. None of these can occur for an SPD input whose pivots
+pass, apart from ``RCP`` reaching its limit when m is exactly ``2^14``.
+
+Scheduling and AXI traffic
+--------------------------
+
+Each dispatched job takes a job tag. There are 48 tags, a client holds at
+most 40, and two are kept for each client that holds fewer than two. A job
+keeps its tag until its record write has been issued. Jobs run in up to 16
+slots, and jobs of all clients share the slots and the dot units by weight.
+The order in which different jobs' reads and writes appear on AXI is free.
+
+Reads
+~~~~~
+
+Every read burst has at most eight beats and never crosses a 256-byte
+boundary. At most 16 reads are outstanding, each on its own ``ARID``. Read
+data may return out of order and interleaved between IDs.
+
+Writes
+~~~~~~
+
+Every write is a single-beat burst (``AWLEN`` 0). Writes of L and of the
+reciprocals use ``AWID`` 0. A client's records use ``AWID`` 1 + c. The block
+never issues the record of a job before every data write of that job has had
+its response. Write responses may return in any order between IDs and in
+order within one ID, as AXI4 requires. Up to 128 writes may be outstanding.
+
+Every AXI address range, reads and writes alike, lies inside the window of
+the client that owns the request. The ring range is checked when ``ENABLE``
+is set and the job ranges when a descriptor is parsed, and the block checks
+every request again before issuing it.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``RRESP`` SLVERR or DECERR on a read of A
+     - The job completes with ``READ_ERR``. Its remaining beats are accepted
+       and dropped. Nothing else is affected.
+   * - ``BRESP`` SLVERR or DECERR on a write of L or a reciprocal
+     - The job completes with ``WRITE_ERR``. Its other writes are still made.
+   * - ``RRESP`` SLVERR or DECERR on a descriptor read
+     - The client halts with ``HALT_CAUSE`` 1 and ``FAIL_INDEX`` set to the
+       first entry of the failed read. The descriptors of that read are
+       dropped.
+   * - ``BRESP`` SLVERR or DECERR on a record
+     - The client halts with ``HALT_CAUSE`` 2 and ``FAIL_INDEX`` set to the
+       entry of the first failed record.
+   * - A ring access refused by the window check
+     - The client halts with ``HALT_CAUSE`` 3.
+
+A halted client stops fetching and dispatching at once and sets ``HALTED``
+and ``IRQ_STATUS.ERROR``. Descriptors already fetched and not yet dispatched
+are dropped. Jobs already dispatched run to completion and their records are
+written, and ``HEAD`` advances over every record whose response returns,
+failed or not. ``CTRL.ENABLE`` is cleared. The client then drains as after a
+disable, and software can reconfigure it and set ``ENABLE`` again, which
+restarts fetching at the first entry that was not dispatched. Other clients
+are not affected.
+
+Disable and drain
+-----------------
+
+Writing ``CTRL.ENABLE`` to 0 stops the client's descriptor fetching at once.
+Descriptor beats that arrive afterwards are dropped, and descriptors fetched
+but not yet dispatched are dropped. A descriptor dispatched in the same cycle
+as the disable write is kept. Dispatched jobs run to completion and write
+their records. When nothing of the client is outstanding, ``DRAINED`` and
+``IRQ_STATUS.DRAINED`` are set. Setting ``ENABLE`` again restarts fetching at
+the first entry that was not dispatched, with the current ``TAIL``.
+
+While the other clients keep the block fully loaded, a disabled client drains
+within 2,048 cycles plus the response time of its outstanding memory reads
+and writes.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - APB write of ``IRQ_STATUS`` and a hardware event on the same bit
+     - The bit is set after the cycle.
+   * - APB write of ``TAIL`` and a descriptor fetch decision in one cycle
+     - The fetch uses the old ``TAIL``, and the new value is seen in the next cycle.
+   * - APB read of ``HEAD`` and a record response in one cycle
+     - The read returns the value before the response.
+   * - Disable write and a dispatch of that client in one cycle
+     - The dispatch wins and the job runs to completion.
+   * - Write of ``EPSILON`` while jobs of that client run
+     - Each matrix uses the value sampled when it entered its slot.
+   * - Write of ``WEIGHT`` while jobs run
+     - The new weight applies from the next scheduling round.
+   * - Two clients' jobs ready for dispatch in one cycle
+     - The order is free within the weights and guarantees.
+   * - Writes of two jobs to overlapping memory
+     - The order between them is free. Software must not overlap the outputs of
+       jobs in flight.
+
+Not built in this release
+-------------------------
+
+The solve opcode (1), which would solve ``L L^T x = b`` for up to four
+right-hand sides after the factorization, is not built. A descriptor with
+opcode 1 completes with ``BAD_DESC``. The descriptor fields ``NRHS``,
+``BFRAC`` and ``B_ADDR`` are reserved for it.
