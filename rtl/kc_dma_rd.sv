@@ -1,0 +1,542 @@
+`include "kc_assert.svh"
+
+module kc_dma_rd
+  import kc_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  kc_client_cfg_t   [NumClients-1:0] cfg_i,
+    input  logic                              desc_rd_req_valid_i,
+    input  kc_desc_rd_req_t                   desc_rd_req_i,
+    output logic                              desc_rd_req_ready_o,
+    output logic                              desc_rd_beat_valid_o,
+    output kc_desc_rd_beat_t                  desc_rd_beat_o,
+    input  logic                              load_req_valid_i,
+    input  kc_load_req_t                      load_req_i,
+    output logic                              load_req_ready_o,
+    output logic                              load_done_valid_o,
+    output kc_load_done_t                     load_done_o,
+    output logic                              land_wr_valid_o,
+    output logic             [    FrameW-1:0] land_wr_frame_o,
+    output logic             [FrameBeatW-1:0] land_wr_beat_o,
+    output logic             [     DataW-1:0] land_wr_data_o,
+    output logic             [    AxiIdW-1:0] m_axi_arid_o,
+    output logic             [     AddrW-1:0] m_axi_araddr_o,
+    output logic             [   AxiLenW-1:0] m_axi_arlen_o,
+    output logic             [           2:0] m_axi_arsize_o,
+    output logic             [           1:0] m_axi_arburst_o,
+    output logic                              m_axi_arlock_o,
+    output logic             [           3:0] m_axi_arcache_o,
+    output logic             [           2:0] m_axi_arprot_o,
+    output logic             [           3:0] m_axi_arqos_o,
+    output logic                              m_axi_arvalid_o,
+    input  logic                              m_axi_arready_i,
+    input  logic             [    AxiIdW-1:0] m_axi_rid_i,
+    input  logic             [     DataW-1:0] m_axi_rdata_i,
+    input  logic             [           1:0] m_axi_rresp_i,
+    input  logic                              m_axi_rlast_i,
+    input  logic                              m_axi_rvalid_i,
+    output logic                              m_axi_rready_o
+);
+
+  localparam int unsigned BurstLenW = $clog2(MaxBurst);
+  localparam int unsigned BeatOffsetW = $clog2(BeatBytes);
+  localparam int unsigned BoundaryW = $clog2(BurstBoundary);
+  localparam int unsigned BoundaryBeatW = BoundaryW - BeatOffsetW;
+  localparam int unsigned WinBytesW = 11;
+  localparam int unsigned BurstCountW = 2;
+  localparam int unsigned LoadQueueDepth = 2;
+  localparam int unsigned DescCtx = 0;
+
+  typedef logic [BurstLenW-1:0] burst_len_t;
+  typedef logic [RdCtxW-1:0] ctx_t;
+
+  typedef struct packed {
+    logic [FrameW-1:0]  frame;
+    logic [ClientW-1:0] client;
+    logic [AddrW-1:0]   first_addr;
+    logic [AddrW-1:0]   second_addr;
+    burst_len_t         first_len;
+    burst_len_t         second_len;
+    logic               two_bursts;
+  } load_entry_t;
+
+  typedef struct packed {
+    logic [FrameW-1:0]     frame;
+    logic [ClientW-1:0]    client;
+    logic [AddrW-1:0]      addr;
+    burst_len_t            len;
+    logic [FrameBeatW-1:0] start;
+  } burst_t;
+
+  function automatic logic [WinBytesW-1:0] burst_bytes(input burst_len_t len);
+    return WinBytesW'({len, BeatOffsetW'(0)}) + WinBytesW'(BeatBytes);
+  endfunction
+
+  function automatic logic burst_in_window(input logic [AddrW-1:0] addr, input burst_len_t len,
+                                           input logic [AddrW-1:0] base,
+                                           input logic [AddrW-1:0] limit);
+    return in_window(addr, burst_bytes(len), base, limit);
+  endfunction
+
+  function automatic logic resp_error(input logic [1:0] resp);
+    return resp == AxiRespSlverr || resp == AxiRespDecerr;
+  endfunction
+
+  // read data enable
+  logic rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+
+  // read data register
+  logic              r_valid_q;
+  logic [AxiIdW-1:0] r_id_q;
+  logic [ DataW-1:0] r_data_q;
+  logic [       1:0] r_resp_q;
+  logic              r_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid_i && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && rready_q) begin
+      r_id_q   <= m_axi_rid_i;
+      r_data_q <= m_axi_rdata_i;
+      r_resp_q <= m_axi_rresp_i;
+      r_last_q <= m_axi_rlast_i;
+    end
+  end
+
+  // context table
+  logic [  NumRdCtx-1:0]                 ctx_busy_q;
+  logic [  NumRdCtx-1:0]                 ctx_desc_q;
+  logic [  NumRdCtx-1:0][   ClientW-1:0] ctx_client_q;
+  logic [  NumRdCtx-1:0][    FrameW-1:0] ctx_frame_q;
+  logic [  NumRdCtx-1:0][FrameBeatW-1:0] ctx_start_q;
+  logic [  NumRdCtx-1:0][ BurstLenW-1:0] ctx_len_q;
+  logic [  NumRdCtx-1:0][ BurstLenW-1:0] ctx_count_q;
+
+  // beat lookup
+  ctx_t                                  r_ctx;
+  logic                                  r_desc;
+  logic [    FrameW-1:0]                 r_frame;
+  logic [FrameBeatW-1:0]                 r_beat;
+  logic                                  r_desc_beat;
+  logic                                  r_data_beat;
+
+  assign r_ctx           = ctx_t'(r_id_q);
+  assign r_desc          = ctx_desc_q[r_ctx];
+  assign r_frame         = ctx_frame_q[r_ctx];
+  assign r_beat          = ctx_start_q[r_ctx] + FrameBeatW'(ctx_count_q[r_ctx]);
+  assign r_desc_beat     = r_valid_q && r_desc;
+  assign r_data_beat     = r_valid_q && !r_desc;
+
+  // landing write
+  assign land_wr_valid_o = r_data_beat;
+  assign land_wr_frame_o = r_frame;
+  assign land_wr_beat_o  = r_beat;
+  assign land_wr_data_o  = r_data_q;
+
+  // descriptor request
+  logic            desc_valid_q;
+  logic            desc_ok_q;
+  kc_desc_rd_req_t desc_q;
+  burst_len_t      desc_count_q;
+  logic            desc_accept;
+  logic            desc_refuse_beat;
+  logic            desc_refuse_last;
+  logic            desc_grant;
+
+  assign desc_rd_req_ready_o = !desc_valid_q;
+  assign desc_accept         = desc_rd_req_valid_i && desc_rd_req_ready_o;
+
+  // window refusals step out of the way of returning descriptor beats
+  assign desc_refuse_beat    = desc_valid_q && !desc_ok_q && !r_desc_beat;
+  assign desc_refuse_last    = desc_count_q == desc_q.len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+      desc_ok_q    <= 1'b0;
+      desc_q       <= '0;
+      desc_count_q <= '0;
+    end else begin
+      if (desc_accept) begin
+        desc_valid_q <= 1'b1;
+        desc_ok_q <= burst_in_window(
+            desc_rd_req_i.addr,
+            desc_rd_req_i.len,
+            cfg_i[desc_rd_req_i.client].win_base,
+            cfg_i[desc_rd_req_i.client].win_limit
+        );
+        desc_q <= desc_rd_req_i;
+        desc_count_q <= '0;
+      end else if (desc_grant || (desc_refuse_beat && desc_refuse_last)) begin
+        desc_valid_q <= 1'b0;
+      end else if (desc_refuse_beat) begin
+        desc_count_q <= desc_count_q + burst_len_t'(1);
+      end
+    end
+  end
+
+  // descriptor beats
+  always_comb begin
+    desc_rd_beat_valid_o = r_desc_beat || desc_refuse_beat;
+    if (r_desc_beat) begin
+      desc_rd_beat_o.client = ctx_client_q[r_ctx];
+      desc_rd_beat_o.data   = r_data_q;
+      desc_rd_beat_o.err    = resp_error(r_resp_q);
+      desc_rd_beat_o.last   = r_last_q;
+    end else begin
+      desc_rd_beat_o.client = desc_q.client;
+      desc_rd_beat_o.data   = '0;
+      desc_rd_beat_o.err    = 1'b1;
+      desc_rd_beat_o.last   = desc_refuse_last;
+    end
+  end
+
+  // load split
+  logic        [AxiLenW-1:0] load_beats;
+  logic        [BurstLenW:0] load_room;
+  logic                      load_two;
+  load_entry_t               load_entry;
+  logic                      load_accept;
+  logic                      load_push_ready;
+
+  assign load_beats = beats_of_order(load_req_i.order);
+  assign load_room = (BurstLenW + 1)'(MaxBurst) -
+      (BurstLenW + 1)'(load_req_i.a_addr[BoundaryW-1:BeatOffsetW]);
+  assign load_two = load_beats > AxiLenW'(load_room);
+
+  always_comb begin
+    load_entry.frame = load_req_i.frame;
+    load_entry.client = load_req_i.client;
+    load_entry.first_addr = load_req_i.a_addr;
+    load_entry.second_addr = {
+      load_req_i.a_addr[AddrW-1:BoundaryW] + (AddrW - BoundaryW)'(1), BoundaryW'(0)
+    };
+    load_entry.first_len = load_two ? burst_len_t'(load_room - 1'b1) :
+        burst_len_t'(load_beats - 1'b1);
+    load_entry.second_len = burst_len_t'(load_beats - AxiLenW'(load_room) - 1'b1);
+    load_entry.two_bursts = load_two;
+  end
+
+  assign load_req_ready_o = load_push_ready;
+  assign load_accept      = load_req_valid_i && load_req_ready_o;
+
+  // load queue
+  logic        load_head_valid;
+  load_entry_t load_head;
+  logic        load_pop;
+
+  kc_fifo #(
+      .Width($bits(load_entry_t)),
+      .Depth(LoadQueueDepth)
+  ) u_load_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(load_req_valid_i),
+      .push_ready_o(load_push_ready),
+      .push_data_i (load_entry),
+      .pop_valid_o (load_head_valid),
+      .pop_ready_i (load_pop),
+      .pop_data_o  (load_head),
+      // occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // burst generator
+  logic   second_q;
+  burst_t next_burst;
+  logic   next_ok;
+  logic   burst_valid_q;
+  logic   burst_ok_q;
+  burst_t burst_q;
+  logic   burst_refuse;
+  logic   burst_leave;
+  logic   burst_load;
+  logic   data_grant;
+
+  always_comb begin
+    next_burst.frame  = load_head.frame;
+    next_burst.client = load_head.client;
+    if (second_q) begin
+      next_burst.addr  = load_head.second_addr;
+      next_burst.len   = load_head.second_len;
+      next_burst.start = FrameBeatW'(load_head.first_len) + FrameBeatW'(1);
+    end else begin
+      next_burst.addr  = load_head.first_addr;
+      next_burst.len   = load_head.first_len;
+      next_burst.start = '0;
+    end
+    next_ok = burst_in_window(
+      next_burst.addr,
+      next_burst.len,
+      cfg_i[next_burst.client].win_base,
+      cfg_i[next_burst.client].win_limit
+    );
+  end
+
+  assign burst_refuse = burst_valid_q && !burst_ok_q;
+  assign burst_leave  = burst_refuse || data_grant;
+  assign burst_load   = load_head_valid && (!burst_valid_q || burst_leave);
+  assign load_pop     = burst_load && (second_q || !load_head.two_bursts);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q      <= 1'b0;
+      burst_valid_q <= 1'b0;
+      burst_ok_q    <= 1'b0;
+      burst_q       <= '0;
+    end else begin
+      if (burst_load) begin
+        second_q <= !load_pop;
+      end
+      if (burst_load) begin
+        burst_valid_q <= 1'b1;
+        burst_ok_q    <= next_ok;
+        burst_q       <= next_burst;
+      end else if (burst_leave) begin
+        burst_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // context pick
+  logic [NumRdCtx-1:0] data_free;
+  logic                data_free_any;
+  ctx_t                data_ctx;
+  logic                desc_want;
+  ctx_t                grant_ctx;
+  logic                ar_free;
+
+  always_comb begin
+    data_free = ~ctx_busy_q;
+    data_free[DescCtx] = 1'b0;
+    data_free_any = |data_free;
+    data_ctx = '0;
+    for (int c = NumRdCtx - 1; c >= 0; c--) begin
+      if (data_free[c]) data_ctx = ctx_t'(c);
+    end
+  end
+
+  assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
+  assign desc_want = desc_valid_q && desc_ok_q;
+  assign desc_grant = desc_want && ar_free && (!ctx_busy_q[DescCtx] || data_free_any);
+  assign data_grant = burst_valid_q && burst_ok_q && !desc_want && ar_free && data_free_any;
+  assign grant_ctx = (desc_grant && !ctx_busy_q[DescCtx]) ? ctx_t'(DescCtx) : data_ctx;
+
+  // read address register
+  logic                     ar_valid_q;
+  ctx_t                     ar_id_q;
+  logic       [  AddrW-1:0] ar_addr_q;
+  burst_len_t               ar_len_q;
+  logic       [ClientW-1:0] ar_client_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q  <= 1'b0;
+      ar_id_q     <= '0;
+      ar_addr_q   <= '0;
+      ar_len_q    <= '0;
+      ar_client_q <= '0;
+    end else begin
+      if (desc_grant) begin
+        ar_valid_q  <= 1'b1;
+        ar_id_q     <= grant_ctx;
+        ar_addr_q   <= desc_q.addr;
+        ar_len_q    <= desc_q.len;
+        ar_client_q <= desc_q.client;
+      end else if (data_grant) begin
+        ar_valid_q  <= 1'b1;
+        ar_id_q     <= grant_ctx;
+        ar_addr_q   <= burst_q.addr;
+        ar_len_q    <= burst_q.len;
+        ar_client_q <= burst_q.client;
+      end else if (m_axi_arready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o    = AxiIdW'(ar_id_q);
+  assign m_axi_araddr_o  = ar_addr_q;
+  assign m_axi_arlen_o   = AxiLenW'(ar_len_q);
+  assign m_axi_arsize_o  = AxiSize32;
+  assign m_axi_arburst_o = AxiBurstIncr;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o  = '0;
+  assign m_axi_arqos_o   = '0;
+
+  // context update
+  logic ar_grant;
+
+  assign ar_grant = desc_grant || data_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_busy_q  <= '0;
+      ctx_desc_q  <= '0;
+      ctx_count_q <= '0;
+    end else begin
+      for (int c = 0; c < NumRdCtx; c++) begin
+        if (ar_grant && grant_ctx == ctx_t'(c)) begin
+          ctx_busy_q[c]  <= 1'b1;
+          ctx_desc_q[c]  <= desc_grant;
+          ctx_count_q[c] <= '0;
+        end else if (r_valid_q && r_ctx == ctx_t'(c)) begin
+          if (r_last_q) ctx_busy_q[c] <= 1'b0;
+          ctx_count_q[c] <= ctx_count_q[c] + burst_len_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_grant) begin
+      ctx_client_q[grant_ctx] <= desc_q.client;
+      ctx_len_q[grant_ctx]    <= desc_q.len;
+    end else if (data_grant) begin
+      ctx_client_q[grant_ctx] <= burst_q.client;
+      ctx_frame_q[grant_ctx]  <= burst_q.frame;
+      ctx_start_q[grant_ctx]  <= burst_q.start;
+      ctx_len_q[grant_ctx]    <= burst_q.len;
+    end
+  end
+
+  // frame tracking
+  logic [NumFrames-1:0]                  frame_busy_q;
+  logic [NumFrames-1:0]                  frame_err_q;
+  logic [NumFrames-1:0]                  frame_done_q;
+  logic [NumFrames-1:0][BurstCountW-1:0] frame_left_q;
+  logic [NumFrames-1:0][       TagW-1:0] frame_tag_q;
+  logic                                  r_burst_end;
+  logic                                  r_error;
+  logic [   FrameW-1:0]                  done_frame;
+
+  assign r_burst_end = r_data_beat && r_last_q;
+  assign r_error     = r_data_beat && resp_error(r_resp_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_busy_q <= '0;
+      frame_err_q  <= '0;
+      frame_done_q <= '0;
+      frame_left_q <= '0;
+    end else begin
+      for (int f = 0; f < NumFrames; f++) begin
+        logic [BurstCountW-1:0] ended;
+        logic [BurstCountW-1:0] left;
+        logic                   failed;
+        ended = BurstCountW'(r_burst_end && r_frame == FrameW'(f)) +
+            BurstCountW'(burst_refuse && burst_q.frame == FrameW'(f));
+        failed = (r_error && r_frame == FrameW'(f)) ||
+            (burst_refuse && burst_q.frame == FrameW'(f));
+        left = frame_left_q[f] - ended;
+        if (load_accept && load_req_i.frame == FrameW'(f)) begin
+          frame_busy_q[f] <= 1'b1;
+          frame_err_q[f]  <= 1'b0;
+          frame_left_q[f] <= load_two ? BurstCountW'(2) : BurstCountW'(1);
+        end else if (frame_busy_q[f]) begin
+          frame_err_q[f]  <= frame_err_q[f] || failed;
+          frame_left_q[f] <= left;
+          if (ended != '0 && left == '0) begin
+            frame_busy_q[f] <= 1'b0;
+            frame_done_q[f] <= 1'b1;
+          end
+        end
+        if (frame_done_q[f] && done_frame == FrameW'(f)) begin
+          frame_done_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_accept) begin
+      frame_tag_q[load_req_i.frame] <= load_req_i.tag;
+    end
+  end
+
+  // load completion
+  always_comb begin
+    done_frame = '0;
+    for (int f = NumFrames - 1; f >= 0; f--) begin
+      if (frame_done_q[f]) done_frame = FrameW'(f);
+    end
+  end
+
+  assign load_done_valid_o  = |frame_done_q;
+  assign load_done_o.tag    = frame_tag_q[done_frame];
+  assign load_done_o.frame  = done_frame;
+  assign load_done_o.rd_err = frame_err_q[done_frame];
+
+  // handshakes
+  `KC_ASSERT_KNOWN(ar_valid_known_a, m_axi_arvalid_o)
+  `KC_ASSERT_KNOWN(r_valid_known_a, r_valid_q)
+  `KC_ASSERT_KNOWN(desc_beat_valid_known_a, desc_rd_beat_valid_o)
+  `KC_ASSERT_KNOWN(load_done_valid_known_a, load_done_valid_o)
+  `KC_ASSERT_KNOWN(land_wr_valid_known_a, land_wr_valid_o)
+  `KC_ASSERT(ar_stable_a, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                          ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
+  `KC_ASSERT(desc_req_stable_a,
+             desc_rd_req_valid_i && !desc_rd_req_ready_o |=> desc_rd_req_valid_i && $stable
+             (desc_rd_req_i))
+  `KC_ASSERT(load_req_stable_a,
+             load_req_valid_i && !load_req_ready_o |=> load_req_valid_i && $stable(load_req_i))
+  `KC_ASSERT(r_id_known_a, r_valid_q |-> !$isunknown({r_id_q, r_last_q, r_resp_q}))
+
+  // requests
+  `KC_ASSERT(
+      desc_req_range_a,
+      desc_rd_req_valid_i |-> 32'(desc_rd_req_i.addr[BoundaryW-1:BeatOffsetW]) + 32'(desc_rd_req_i.len) < 32'(MaxBurst))
+  `KC_ASSERT(
+      load_order_range_a,
+      load_req_valid_i |-> load_req_i.order >= OrderW'(1) && load_req_i.order <= OrderW'(MaxOrder))
+  `KC_ASSERT(load_addr_aligned_a, load_req_valid_i |-> load_req_i.a_addr[BeatOffsetW-1:0] == '0)
+  `KC_ASSERT(load_frame_free_a,
+             load_accept |-> !frame_busy_q[load_req_i.frame] && !frame_done_q[load_req_i.frame])
+
+  // contexts
+  `KC_ASSERT(r_id_busy_a, r_valid_q |-> ctx_busy_q[r_ctx])
+  `KC_ASSERT(ctx_not_reused_a, ar_grant |-> !ctx_busy_q[grant_ctx])
+  `KC_ASSERT(data_ctx_nonzero_a, data_grant |-> grant_ctx != ctx_t'(DescCtx))
+  `KC_ASSERT(r_beats_in_burst_a, r_valid_q |-> ctx_count_q[r_ctx] <= ctx_len_q[r_ctx])
+  `KC_ASSERT(r_last_at_len_a, r_valid_q && r_last_q |-> ctx_count_q[r_ctx] == ctx_len_q[r_ctx])
+  `KC_ASSERT(one_grant_a, !(desc_grant && data_grant))
+
+  // addresses
+  `KC_ASSERT(ar_window_a, m_axi_arvalid_o |-> burst_in_window(m_axi_araddr_o, ar_len_q,
+                                                              cfg_i[ar_client_q].win_base,
+                                                              cfg_i[ar_client_q].win_limit))
+  `KC_ASSERT(
+      ar_boundary_a,
+      m_axi_arvalid_o |-> 32'(m_axi_araddr_o[BoundaryW-1:BeatOffsetW]) + 32'(m_axi_arlen_o) < 32'(1 << BoundaryBeatW))
+  `KC_ASSERT(ar_aligned_a, m_axi_arvalid_o |-> m_axi_araddr_o[BeatOffsetW-1:0] == '0)
+
+  `KC_COVER(desc_refused_c, desc_refuse_beat && desc_refuse_last)
+  `KC_COVER(refuse_waits_c, desc_valid_q && !desc_ok_q && r_desc_beat)
+  `KC_COVER(burst_refused_c, burst_refuse)
+  `KC_COVER(all_ctx_busy_c, &ctx_busy_q)
+  `KC_COVER(desc_on_data_ctx_c, desc_grant && grant_ctx != ctx_t'(DescCtx))
+  `KC_COVER(two_frames_done_c, $countones(frame_done_q) > 1)
+  `KC_COVER(ar_stalled_c, m_axi_arvalid_o && !m_axi_arready_i)
+
+endmodule
