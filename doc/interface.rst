@@ -257,7 +257,8 @@ The access rules are as follows.
   drained and the whole ring, ``RING_BASE`` to ``RING_BASE + 32 *
   RING_SIZE``, lies inside the window. A write that sets ``ENABLE`` on a
   client that is already enabled is refused too. A write with ``ENABLE``
-  clear is always accepted.
+  clear is always accepted. With ``RING_SIZE`` 0, as after reset, the ring
+  range is empty and nothing is ever fetched.
 * A write to ``RING_BASE`` or ``RING_SIZE`` sets ``HEAD``, ``TAIL`` and the
   fetch and dispatch positions to 0, sets the phase to 1, and clears
   ``HALTED``, ``HALT_CAUSE`` and ``FAIL_INDEX``.
@@ -571,8 +572,10 @@ Errors
    * - ``BRESP`` SLVERR or DECERR on a record
      - The client halts with ``HALT_CAUSE`` 2 and ``FAIL_INDEX`` set to the
        entry of the first failed record.
-   * - A ring access refused by the window check
-     - The client halts with ``HALT_CAUSE`` 3.
+   * - A descriptor read refused by the window check
+     - Treated as a descriptor read error (``HALT_CAUSE`` 1). It cannot occur
+       while the ring lies inside the window, which is checked when
+       ``ENABLE`` is set.
 
 A halted client stops fetching and dispatching at once and sets ``HALTED``
 and ``IRQ_STATUS.ERROR``. Descriptors already fetched and not yet dispatched
@@ -580,7 +583,11 @@ are dropped. Jobs already dispatched run to completion and their records are
 written, and ``HEAD`` advances over every record whose response returns,
 failed or not. ``CTRL.ENABLE`` is cleared. The client then drains as after a
 disable, and software can reconfigure it and set ``ENABLE`` again, which
-restarts fetching at the first entry that was not dispatched. Other clients
+clears ``HALTED`` and ``HALT_CAUSE`` and restarts fetching at the first entry
+that was not dispatched. ``FAIL_INDEX`` keeps its value until the ring is
+reconfigured. A descriptor read error that arrives after the client was
+disabled is dropped and does not halt it, and a record error on a client that
+is already halted keeps the first cause and index. Other clients
 are not affected.
 
 Disable and drain
