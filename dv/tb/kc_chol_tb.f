@@ -1,0 +1,2 @@
+-F ../../rtl/kc_chol.f
+kc_chol_tb.sv
