@@ -24,5 +24,5 @@ endef
 
 # structural checks of the whole design: latches, loops, undriven and multiply driven nets
 define elab_check
-$(SYN_BIN) lint --top $(2) --rules chip --no-latches --portable -I $(CURDIR)/rtl -f $(1)
+cd $(dir $(1)) && $(SYN_BIN) lint --top $(2) --rules chip --no-latches --portable -I . -f $(notdir $(1))
 endef
