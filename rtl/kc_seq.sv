@@ -1,0 +1,592 @@
+`include "kc_assert.svh"
+
+module kc_seq
+  import kc_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  kc_client_cfg_t [NumClients-1:0] cfg_i,
+    // slot start
+    input  logic                            slot_start_valid_i,
+    input  kc_slot_start_t                  slot_start_i,
+    output logic                            slot_start_ready_o,
+    // slot store read
+    output logic                            rd_valid_o,
+    output logic           [     SlotW-1:0] rd_slot_o,
+    input  kc_slot_rows_t                   rd_rows_i,
+    // dot array
+    output logic                            issue_valid_o,
+    output kc_issue_t                       issue_o,
+    input  logic                            res_ready_valid_i,
+    input  kc_res_ready_t                   res_ready_i,
+    input  logic                            pivot_valid_i,
+    input  kc_pivot_t                       pivot_i,
+    // square root
+    output logic                            root_req_valid_o,
+    output kc_pivot_t                       root_req_o,
+    input  logic                            root_valid_i,
+    input  kc_root_t                        root_i,
+    // scaling
+    output logic                            scale_valid_o,
+    output kc_scale_cmd_t                   scale_o,
+    input  logic                            col_done_valid_i,
+    input  kc_col_done_t                    col_done_i,
+    // reciprocal store
+    output logic                            recip_wr_valid_o,
+    output kc_recip_wr_t                    recip_wr_o,
+    output logic                            recip_rd_valid_o,
+    output logic           [     SlotW-1:0] recip_rd_slot_o,
+    input  kc_recip_t      [  MaxOrder-1:0] recip_rd_i,
+    // writeback
+    output logic                            wb_valid_o,
+    output kc_wb_t                          wb_o,
+    input  logic                            wb_ready_i,
+    // release
+    output logic                            slot_done_valid_o,
+    output kc_slot_done_t                   slot_done_o
+);
+
+  localparam int unsigned WbDepth = 16;
+  localparam int unsigned CreditW = $clog2(WbDepth + 1);
+  localparam int unsigned WideW = 64;
+  localparam int unsigned ShiftAmtW = 6;
+  localparam int unsigned AlignBase = 38;
+  localparam int unsigned EpsBase = 30;
+  localparam int unsigned RecipHalf = MaxOrder / 2;
+
+  typedef enum logic [2:0] {
+    PhIdle,
+    PhRun,
+    PhFinal,
+    PhNpdRow,
+    PhRecipLo,
+    PhRecipHi,
+    PhEnd,
+    PhDrain
+  } phase_e;
+
+  typedef struct packed {
+    logic [IdxW-1:0] col;
+    logic [RecipW-1:0] recip;
+    logic [SqrtW-1:0] root;
+    logic signed [HalfExpW-1:0] half_exp;
+  } root_hold_t;
+
+  function automatic logic [AccW-1:0] sat_acc(input logic [WideW-1:0] value);
+    if (value[WideW-1:AccW-1] == '0 || value[WideW-1:AccW-1] == '1) return value[AccW-1:0];
+    return value[WideW-1] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}};
+  endfunction
+
+  // slot state
+  phase_e phase_q[NumSlots];
+  phase_e phase_d[NumSlots];
+  logic [NumSlots-1:0][TagW-1:0] tag_q;
+  logic [NumSlots-1:0][ClientW-1:0] client_q;
+  logic [NumSlots-1:0][OrderW-1:0] order_q;
+  logic [NumSlots-1:0][ShiftW-1:0] shift_q;
+  logic [NumSlots-1:0][FracW-1:0] afrac_q;
+  logic [NumSlots-1:0][AccW-1:0] eps_al_q;
+  logic [NumSlots-1:0][IdxW-1:0] next_col_q, next_col_d;
+  logic [NumSlots-1:0][OrderW-1:0] written_q, written_d;
+  logic [NumSlots-1:0] pivot_ok_q, pivot_ok_d;
+  logic [NumSlots-1:0] not_pd_q, not_pd_d;
+  logic [NumSlots-1:0][IdxW-1:0] fail_col_q, fail_col_d;
+  logic [NumSlots-1:0] sat_q, sat_d;
+  logic [NumSlots-1:0] root_held_q, root_held_d;
+  logic [NumSlots-1:0] res_held_q, res_held_d;
+  root_hold_t [NumSlots-1:0] root_q;
+
+  // start and pivot compare
+  logic start_fire;
+  logic start_pend_q;
+  logic [SlotW-1:0] start_slot_q;
+  logic [AccW-1:0] start_d0_q;
+  logic [ShiftAmtW-1:0] align_shift, eps_shift;
+  logic [WideW-1:0] a00_wide;
+  logic cmp_valid, cmp_pass;
+  logic [SlotW-1:0] cmp_slot;
+  logic [IdxW-1:0] cmp_col;
+  logic [AccW-1:0] cmp_value;
+  logic root_req_valid_q;
+  kc_pivot_t root_req_q;
+
+  assign slot_start_ready_o = !start_pend_q;
+  assign start_fire = slot_start_valid_i && slot_start_ready_o;
+  assign align_shift = ShiftAmtW'(AlignBase) - ShiftAmtW'({slot_start_i.shift, 1'b0});
+  assign eps_shift = ShiftAmtW'(EpsBase) - ShiftAmtW'({slot_start_i.shift, 1'b0});
+  assign a00_wide = WideW'($signed(slot_start_i.a00)) << align_shift;
+
+  // a waiting d0 only takes the comparator in a cycle without a pivot from the dot array
+  assign cmp_valid = pivot_valid_i || start_pend_q;
+  assign cmp_slot = pivot_valid_i ? pivot_i.slot : start_slot_q;
+  assign cmp_col = pivot_valid_i ? pivot_i.col : '0;
+  assign cmp_value = pivot_valid_i ? pivot_i.value : start_d0_q;
+  assign cmp_pass = $signed(cmp_value) > $signed(eps_al_q[cmp_slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pend_q <= 1'b0;
+      root_req_valid_q <= 1'b0;
+    end else begin
+      if (start_fire) start_pend_q <= 1'b1;
+      else if (!pivot_valid_i) start_pend_q <= 1'b0;
+      root_req_valid_q <= cmp_valid && cmp_pass;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_fire) begin
+      start_slot_q <= slot_start_i.slot;
+      start_d0_q <= sat_acc(a00_wide);
+      tag_q[slot_start_i.slot] <= slot_start_i.tag;
+      client_q[slot_start_i.slot] <= slot_start_i.client;
+      order_q[slot_start_i.slot] <= slot_start_i.order;
+      shift_q[slot_start_i.slot] <= slot_start_i.shift;
+      afrac_q[slot_start_i.slot] <= slot_start_i.afrac;
+      eps_al_q[slot_start_i.slot] <= AccW'(cfg_i[slot_start_i.client].epsilon) << eps_shift;
+    end
+    root_req_q.slot  <= cmp_slot;
+    root_req_q.col   <= cmp_col;
+    root_req_q.value <= cmp_value;
+  end
+
+  assign root_req_valid_o = root_req_valid_q;
+  assign root_req_o = root_req_q;
+
+  // roots, residuals and the scale queue
+  logic root_go, res_go;
+  logic [1:0] scale_push_valid;
+  logic [1:0][SlotW-1:0] scale_push_slot;
+  logic scale_pop;
+  logic [SlotW-1:0] scale_slot;
+  logic scale_valid_q;
+  kc_scale_cmd_t scale_q;
+  logic recip_wr_valid_q;
+  kc_recip_wr_t recip_wr_q;
+
+  assign root_go = root_valid_i &&
+      ((root_i.col == IdxW'(order_q[root_i.slot] - OrderW'(1))) || res_held_q[root_i.slot] ||
+       (res_ready_valid_i && (res_ready_i.slot == root_i.slot)));
+  assign res_go = res_ready_valid_i && root_held_q[res_ready_i.slot] &&
+      !(root_valid_i && (root_i.slot == res_ready_i.slot));
+
+  always_comb begin
+    scale_push_valid   = '0;
+    scale_push_slot[0] = root_i.slot;
+    scale_push_slot[1] = res_ready_i.slot;
+    if (root_go) begin
+      scale_push_valid[0] = 1'b1;
+      scale_push_valid[1] = res_go;
+    end else if (res_go) begin
+      scale_push_valid[0] = 1'b1;
+      scale_push_slot[0]  = res_ready_i.slot;
+    end
+  end
+
+  kc_seq_fifo2 #(
+      .Width(SlotW),
+      .Depth(NumSlots)
+  ) u_scale_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(scale_push_valid),
+      .push_data_i (scale_push_slot),
+      .pop_valid_o (scale_pop),
+      .pop_ready_i (1'b1),
+      .pop_data_o  (scale_slot)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+      recip_wr_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= scale_pop;
+      recip_wr_valid_q <= root_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_q.slot <= scale_slot;
+    scale_q.col <= root_q[scale_slot].col;
+    scale_q.order <= order_q[scale_slot];
+    scale_q.recip <= root_q[scale_slot].recip;
+    scale_q.root <= root_q[scale_slot].root;
+    scale_q.half_exp <= root_q[scale_slot].half_exp;
+    recip_wr_q.slot <= root_i.slot;
+    recip_wr_q.idx <= root_i.col;
+    recip_wr_q.value.half_exp <= root_i.half_exp;
+    recip_wr_q.value.recip <= root_i.recip;
+    if (root_valid_i) begin
+      root_q[root_i.slot].col <= root_i.col;
+      root_q[root_i.slot].recip <= root_i.recip;
+      root_q[root_i.slot].root <= root_i.root;
+      root_q[root_i.slot].half_exp <= root_i.half_exp;
+    end
+  end
+
+  assign scale_valid_o = scale_valid_q;
+  assign scale_o = scale_q;
+  assign recip_wr_valid_o = recip_wr_valid_q;
+  assign recip_wr_o = recip_wr_q;
+
+  // candidates for the read port and for the tail beats
+  logic [CreditW-1:0] credit;
+  logic [NumSlots-1:0] issue_ok, final_ok, npd_ok, op_cand, tail_cand;
+  logic [NumSlots-1:0][1:0] op_beats;
+  logic [NumSlots-1:0][IdxW-1:0] op_row;
+  logic [1:0] op_budget;
+  logic tail_go;
+  logic [NumSlots-1:0][ClientW-1:0] slot_client;
+  logic [NumClients-1:0][WeightW-1:0] client_weight;
+
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      issue_ok[slot] = (phase_q[slot] == PhRun) && pivot_ok_q[slot] &&
+          (written_q[slot] == OrderW'(next_col_q[slot])) &&
+          (OrderW'(next_col_q[slot]) + OrderW'(1) < order_q[slot]);
+      final_ok[slot] = (phase_q[slot] == PhFinal);
+      npd_ok[slot] = (phase_q[slot] == PhNpdRow) && (written_q[slot] == OrderW'(next_col_q[slot]));
+      tail_cand[slot] = (phase_q[slot] == PhRecipLo) || (phase_q[slot] == PhRecipHi) ||
+          (phase_q[slot] == PhEnd);
+      if (final_ok[slot]) begin
+        op_beats[slot] = (order_q[slot] > OrderW'(1)) ? 2'd2 : 2'd1;
+        op_row[slot] = IdxW'(order_q[slot] - ((order_q[slot] > OrderW'(1)) ? OrderW'(2) :
+                                               OrderW'(1)));
+      end else begin
+        op_beats[slot] = (npd_ok[slot] || (next_col_q[slot] != '0)) ? 2'd1 : 2'd0;
+        op_row[slot]   = next_col_q[slot] - IdxW'(1);
+      end
+      slot_client[slot] = client_q[slot];
+    end
+    for (int client = 0; client < NumClients; client++) begin
+      client_weight[client] = cfg_i[client].weight;
+    end
+  end
+
+  // a tail beat takes one lane, so the read then gets at most one
+  assign tail_go = (tail_cand != '0) && (credit != '0);
+  always_comb begin
+    if (credit >= CreditW'(2)) op_budget = tail_go ? 2'd1 : 2'd2;
+    else if (credit == CreditW'(1)) op_budget = tail_go ? 2'd0 : 2'd1;
+    else op_budget = 2'd0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      op_cand[slot] = (issue_ok[slot] || final_ok[slot] || npd_ok[slot]) &&
+          (op_beats[slot] <= op_budget);
+    end
+  end
+
+  logic op_grant;
+  logic [SlotW-1:0] op_slot;
+
+  kc_seq_arb u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cand_i       (op_cand),
+      .client_i     (slot_client),
+      .weight_i     (client_weight),
+      .grant_valid_o(op_grant),
+      .grant_slot_o (op_slot)
+  );
+
+  // tail beats in plain round robin
+  logic [SlotW-1:0] tail_ptr_q, tail_slot;
+  logic [NumSlots-1:0] tail_above, tail_pool, tail_onehot;
+  kc_wb_kind_e tail_kind;
+
+  always_comb begin
+    tail_above  = tail_cand & ~((NumSlots'(2) << tail_ptr_q) - NumSlots'(1));
+    tail_pool   = (tail_above != '0) ? tail_above : tail_cand;
+    tail_onehot = tail_pool & (~tail_pool + NumSlots'(1));
+    tail_slot   = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (tail_onehot[slot]) tail_slot |= SlotW'(slot);
+    end
+    case (phase_q[tail_slot])
+      PhRecipLo: tail_kind = WbRecipLo;
+      PhRecipHi: tail_kind = WbRecipHi;
+      default:   tail_kind = WbEnd;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tail_ptr_q <= '0;
+    else if (tail_go) tail_ptr_q <= tail_slot;
+  end
+
+  // capture and writeback path
+  logic row_sat_valid, end_valid;
+  logic [SlotW-1:0] row_sat_slot, end_slot;
+
+  kc_seq_capture #(
+      .WbDepth(WbDepth)
+  ) u_capture (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_valid_i      (op_grant),
+      .op_slot_i       (op_slot),
+      .op_issue_i      (issue_ok[op_slot]),
+      .op_col_i        (next_col_q[op_slot]),
+      .op_row_i        (op_row[op_slot]),
+      .op_beats_i      (op_beats[op_slot]),
+      .tail_valid_i    (tail_go),
+      .tail_slot_i     (tail_slot),
+      .tail_kind_i     (tail_kind),
+      .slot_tag_i      (tag_q),
+      .slot_order_i    (order_q),
+      .slot_shift_i    (shift_q),
+      .slot_afrac_i    (afrac_q),
+      .credit_o        (credit),
+      .rd_valid_o      (rd_valid_o),
+      .rd_slot_o       (rd_slot_o),
+      .rd_rows_i       (rd_rows_i),
+      .issue_valid_o   (issue_valid_o),
+      .issue_o         (issue_o),
+      .recip_rd_valid_o(recip_rd_valid_o),
+      .recip_rd_slot_o (recip_rd_slot_o),
+      .recip_rd_i      (recip_rd_i),
+      .wb_valid_o      (wb_valid_o),
+      .wb_o            (wb_o),
+      .wb_ready_i      (wb_ready_i),
+      .row_sat_valid_o (row_sat_valid),
+      .row_sat_slot_o  (row_sat_slot),
+      .end_valid_o     (end_valid),
+      .end_slot_o      (end_slot)
+  );
+
+  // slot state update
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      phase_d[slot] = phase_q[slot];
+    end
+    next_col_d = next_col_q;
+    written_d = written_q;
+    pivot_ok_d = pivot_ok_q;
+    not_pd_d = not_pd_q;
+    fail_col_d = fail_col_q;
+    sat_d = sat_q;
+    root_held_d = root_held_q;
+    res_held_d = res_held_q;
+
+    // columns written
+    if (col_done_valid_i) begin
+      written_d[col_done_i.slot] = written_q[col_done_i.slot] + OrderW'(1);
+      sat_d[col_done_i.slot] = sat_q[col_done_i.slot] || col_done_i.sat;
+      if ((OrderW'(col_done_i.col) + OrderW'(1) == order_q[col_done_i.slot]) &&
+          (phase_q[col_done_i.slot] == PhRun)) begin
+        phase_d[col_done_i.slot] = PhFinal;
+      end
+    end
+
+    // pivot verdict
+    if (cmp_valid) begin
+      if (cmp_pass) begin
+        pivot_ok_d[cmp_slot] = 1'b1;
+      end else begin
+        not_pd_d[cmp_slot] = 1'b1;
+        fail_col_d[cmp_slot] = cmp_col;
+        phase_d[cmp_slot] = (cmp_col == '0) ? PhEnd : PhNpdRow;
+      end
+    end
+
+    // scale pairing
+    if (scale_pop) begin
+      root_held_d[scale_slot] = 1'b0;
+      res_held_d[scale_slot]  = 1'b0;
+    end
+    if (root_valid_i && !root_go) root_held_d[root_i.slot] = 1'b1;
+    if (res_ready_valid_i && !res_go && !root_go) res_held_d[res_ready_i.slot] = 1'b1;
+    if (res_ready_valid_i && !res_go && root_go && (root_i.slot != res_ready_i.slot)) begin
+      res_held_d[res_ready_i.slot] = 1'b1;
+    end
+
+    // read port grant
+    if (op_grant) begin
+      if (issue_ok[op_slot]) begin
+        next_col_d[op_slot] = next_col_q[op_slot] + IdxW'(1);
+        pivot_ok_d[op_slot] = 1'b0;
+      end else if (final_ok[op_slot]) begin
+        phase_d[op_slot] = PhRecipLo;
+      end else begin
+        phase_d[op_slot] = PhEnd;
+      end
+    end
+
+    // tail grant
+    if (tail_go) begin
+      case (phase_q[tail_slot])
+        PhRecipLo:
+        phase_d[tail_slot] = (order_q[tail_slot] > OrderW'(RecipHalf)) ? PhRecipHi : PhEnd;
+        PhRecipHi: phase_d[tail_slot] = PhEnd;
+        default: phase_d[tail_slot] = PhDrain;
+      endcase
+    end
+
+    if (row_sat_valid) sat_d[row_sat_slot] = 1'b1;
+    if (end_valid) phase_d[end_slot] = PhIdle;
+
+    // a new matrix
+    if (start_fire) begin
+      phase_d[slot_start_i.slot] = PhRun;
+      next_col_d[slot_start_i.slot] = '0;
+      written_d[slot_start_i.slot] = '0;
+      pivot_ok_d[slot_start_i.slot] = 1'b0;
+      not_pd_d[slot_start_i.slot] = 1'b0;
+      fail_col_d[slot_start_i.slot] = '0;
+      sat_d[slot_start_i.slot] = 1'b0;
+      root_held_d[slot_start_i.slot] = 1'b0;
+      res_held_d[slot_start_i.slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        phase_q[slot] <= PhIdle;
+      end
+      next_col_q  <= '0;
+      written_q   <= '0;
+      pivot_ok_q  <= '0;
+      not_pd_q    <= '0;
+      fail_col_q  <= '0;
+      sat_q       <= '0;
+      root_held_q <= '0;
+      res_held_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        phase_q[slot] <= phase_d[slot];
+      end
+      next_col_q  <= next_col_d;
+      written_q   <= written_d;
+      pivot_ok_q  <= pivot_ok_d;
+      not_pd_q    <= not_pd_d;
+      fail_col_q  <= fail_col_d;
+      sat_q       <= sat_d;
+      root_held_q <= root_held_d;
+      res_held_q  <= res_held_d;
+    end
+  end
+
+  // release
+  logic slot_done_valid_q;
+  kc_slot_done_t slot_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_done_valid_q <= 1'b0;
+    else slot_done_valid_q <= end_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_done_q.slot <= end_slot;
+    slot_done_q.tag <= tag_q[end_slot];
+    slot_done_q.not_pd <= not_pd_q[end_slot];
+    slot_done_q.fail_col <= fail_col_q[end_slot];
+    slot_done_q.sat <= sat_q[end_slot];
+    slot_done_q.shift <= shift_q[end_slot];
+  end
+
+  assign slot_done_valid_o = slot_done_valid_q;
+  assign slot_done_o = slot_done_q;
+
+`ifndef SYNTHESIS
+  // shadow bookkeeping for the checks below
+  typedef logic [MaxOrder-1:0] col_mask_t;
+  col_mask_t chk_passed_q[NumSlots];
+  col_mask_t chk_issued_q[NumSlots];
+  col_mask_t chk_res_q[NumSlots];
+  col_mask_t chk_scaled_q[NumSlots];
+  col_mask_t chk_written_q[NumSlots];
+  col_mask_t chk_pivot_q[NumSlots];
+  logic [NumSlots-1:0] chk_root_out_q;
+  logic [NumSlots-1:0][IdxW-1:0] chk_root_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        chk_passed_q[slot]  <= '0;
+        chk_issued_q[slot]  <= '0;
+        chk_res_q[slot]     <= '0;
+        chk_scaled_q[slot]  <= '0;
+        chk_written_q[slot] <= '0;
+        chk_pivot_q[slot]   <= '0;
+      end
+      chk_root_out_q <= '0;
+      chk_root_col_q <= '0;
+    end else begin
+      if (root_req_valid_o) begin
+        chk_passed_q[root_req_o.slot][root_req_o.col] <= 1'b1;
+        chk_root_out_q[root_req_o.slot] <= 1'b1;
+      end
+      if (issue_valid_o) chk_issued_q[issue_o.slot][issue_o.col] <= 1'b1;
+      if (res_ready_valid_i) chk_res_q[res_ready_i.slot][res_ready_i.col] <= 1'b1;
+      if (scale_valid_o) chk_scaled_q[scale_o.slot][scale_o.col] <= 1'b1;
+      if (col_done_valid_i) chk_written_q[col_done_i.slot][col_done_i.col] <= 1'b1;
+      if (pivot_valid_i) chk_pivot_q[pivot_i.slot][pivot_i.col] <= 1'b1;
+      if (root_valid_i) begin
+        chk_root_out_q[root_i.slot] <= 1'b0;
+        chk_root_col_q[root_i.slot] <= root_i.col;
+      end
+      if (start_fire) begin
+        chk_passed_q[slot_start_i.slot]   <= '0;
+        chk_issued_q[slot_start_i.slot]   <= '0;
+        chk_res_q[slot_start_i.slot]      <= '0;
+        chk_scaled_q[slot_start_i.slot]   <= '0;
+        chk_written_q[slot_start_i.slot]  <= '0;
+        chk_pivot_q[slot_start_i.slot]    <= '0;
+        chk_root_out_q[slot_start_i.slot] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic col_mask_t below(input logic [OrderW-1:0] order);
+    return col_mask_t'((MaxOrder + 1)'(1) << order) - col_mask_t'(1);
+  endfunction
+
+  logic [NumSlots-1:0] chk_quiet;
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      chk_quiet[slot] = ((chk_issued_q[slot] & ~chk_written_q[slot]) == '0) &&
+          ((chk_scaled_q[slot] & ~chk_written_q[slot]) == '0) &&
+          (((chk_scaled_q[slot] << 1) & below(order_q[slot]) & ~chk_pivot_q[slot]) == '0) &&
+          !chk_root_out_q[slot];
+    end
+  end
+
+  `KC_ASSERT(
+      seq_issue_after_prev_col_a,
+      issue_valid_o |-> (issue_o.col == '0) || chk_written_q[issue_o.slot][issue_o.col-IdxW'(1)])
+  `KC_ASSERT(seq_issue_pivot_passed_a, issue_valid_o |-> chk_passed_q[issue_o.slot][issue_o.col])
+  `KC_ASSERT(seq_issue_once_a, issue_valid_o |-> !chk_issued_q[issue_o.slot][issue_o.col])
+  `KC_ASSERT(seq_issue_col_range_a,
+             issue_valid_o |-> OrderW'(issue_o.col) + OrderW'(1) < issue_o.order)
+  `KC_ASSERT(
+      seq_scale_after_res_a,
+      scale_valid_o && (OrderW'(scale_o.col) + OrderW'(1) < scale_o.order) |-> chk_res_q[scale_o.slot][scale_o.col])
+  `KC_ASSERT(seq_scale_root_col_a, scale_valid_o |-> chk_root_col_q[scale_o.slot] == scale_o.col)
+  `KC_ASSERT(seq_scale_once_a, scale_valid_o |-> !chk_scaled_q[scale_o.slot][scale_o.col])
+  `KC_ASSERT(
+      seq_root_held_col_a,
+      res_ready_valid_i && root_held_q[res_ready_i.slot] |-> root_q[res_ready_i.slot].col == res_ready_i.col)
+  `KC_ASSERT(seq_done_quiet_a, slot_done_valid_o |-> chk_quiet[slot_done_o.slot])
+  `KC_ASSERT(seq_done_phase_a, slot_done_valid_o |-> phase_q[slot_done_o.slot] == PhIdle)
+  `KC_ASSERT(seq_start_free_a, start_fire |-> phase_q[slot_start_i.slot] == PhIdle)
+  `KC_ASSERT(seq_root_no_overlap_a, root_req_valid_o |-> !chk_root_out_q[root_req_o.slot])
+  `KC_ASSERT(seq_root_one_pending_a, root_valid_i |-> !root_held_q[root_i.slot])
+  `KC_ASSERT(
+      seq_event_slot_live_a,
+      (res_ready_valid_i |-> phase_q[res_ready_i.slot] == PhRun) and(col_done_valid_i |-> phase_q[col_done_i.slot] inside {PhRun, PhNpdRow}) and(pivot_valid_i |-> phase_q[pivot_i.slot] == PhRun))
+  `KC_ASSERT(seq_start_hold_a,
+             slot_start_valid_i && !slot_start_ready_o |=> slot_start_valid_i && $stable
+             (slot_start_i))
+  `KC_ASSERT_KNOWN(seq_issue_known_a, issue_valid_o)
+  `KC_ASSERT_KNOWN(seq_scale_known_a, scale_valid_o)
+  `KC_ASSERT_KNOWN(seq_root_req_known_a, root_req_valid_o)
+  `KC_ASSERT_KNOWN(seq_slot_done_known_a, slot_done_valid_o)
+  `KC_ASSERT(seq_scale_payload_known_a, scale_valid_o |-> !$isunknown(scale_o))
+  `KC_ASSERT(seq_issue_payload_known_a, issue_valid_o |-> !$isunknown(issue_o))
+  `KC_COVER(seq_npd_c, slot_done_valid_o && slot_done_o.not_pd)
+  `KC_COVER(seq_two_scale_push_c, scale_push_valid == 2'b11)
+  `KC_COVER(seq_d0_waits_c, start_pend_q && pivot_valid_i)
+`endif
+
+endmodule

@@ -1,0 +1,167 @@
+`include "kc_assert.svh"
+
+module kc_seq_arb
+  import kc_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic [  NumSlots-1:0]              cand_i,
+    input  logic [  NumSlots-1:0][ClientW-1:0] client_i,
+    input  logic [NumClients-1:0][WeightW-1:0] weight_i,
+    output logic                               grant_valid_o,
+    output logic [     SlotW-1:0]              grant_slot_o
+);
+
+  localparam int unsigned AgeW = $clog2(IssueAgeLimit + 1);
+
+  function automatic logic [NumSlots-1:0] pick_slot(input logic [NumSlots-1:0] request,
+                                                    input logic [SlotW-1:0] last);
+    logic [NumSlots-1:0] above;
+    logic [NumSlots-1:0] pool;
+    above = request & ~((NumSlots'(2) << last) - NumSlots'(1));
+    pool  = (above != '0) ? above : request;
+    return pool & (~pool + NumSlots'(1));
+  endfunction
+
+  function automatic logic [NumClients-1:0] pick_client(input logic [NumClients-1:0] request,
+                                                        input logic [ClientW-1:0] last);
+    logic [NumClients-1:0] above;
+    logic [NumClients-1:0] pool;
+    above = request & ~((NumClients'(2) << last) - NumClients'(1));
+    pool  = (above != '0) ? above : request;
+    return pool & (~pool + NumClients'(1));
+  endfunction
+
+  function automatic logic [SlotW-1:0] slot_index(input logic [NumSlots-1:0] onehot);
+    logic [SlotW-1:0] index;
+    index = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (onehot[slot]) index |= SlotW'(slot);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [ClientW-1:0] client_index(input logic [NumClients-1:0] onehot);
+    logic [ClientW-1:0] index;
+    index = '0;
+    for (int client = 0; client < NumClients; client++) begin
+      if (onehot[client]) index |= ClientW'(client);
+    end
+    return index;
+  endfunction
+
+  logic [NumClients-1:0][WeightW-1:0] credit_q, credit_d;
+  logic [ClientW-1:0] client_ptr_q;
+  logic [NumClients-1:0][SlotW-1:0] slot_ptr_q;
+  logic [NumSlots-1:0][AgeW-1:0] age_q;
+  logic [NumSlots-1:0] waiting_q;
+  logic [NumSlots-1:0][NumSlots-1:0] older_q, older_d;
+
+  logic [NumClients-1:0][NumSlots-1:0] client_slots;
+  logic [NumClients-1:0] client_request, client_credit, client_pool, client_onehot;
+  logic new_round;
+  logic [ClientW-1:0] client_sel;
+  logic [NumClients-1:0][NumSlots-1:0] client_pick;
+  logic [NumSlots-1:0] weighted_onehot, oldest_onehot, grant_onehot, entry;
+  logic aged_grant;
+
+  // requests per client
+  always_comb begin
+    for (int client = 0; client < NumClients; client++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        client_slots[client][slot] = cand_i[slot] && (client_i[slot] == ClientW'(client));
+      end
+      client_request[client] = client_slots[client] != '0;
+      client_credit[client]  = client_request[client] && (credit_q[client] != '0);
+      client_pick[client]    = pick_slot(client_slots[client], slot_ptr_q[client]);
+    end
+  end
+
+  // weighted pick over clients, a new round when no requester has credit left
+  assign new_round = (client_credit == '0);
+  assign client_pool = new_round ? client_request : client_credit;
+  assign client_onehot = pick_client(client_pool, client_ptr_q);
+  assign client_sel = client_index(client_onehot);
+  assign weighted_onehot = client_pick[client_sel];
+
+  // oldest waiting slot; the order bits of a slot are valid from its second cycle of waiting
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      logic [NumSlots-1:0] ahead;
+      for (int other = 0; other < NumSlots; other++) begin
+        ahead[other] = older_q[other][slot] && (other != slot);
+      end
+      oldest_onehot[slot] = cand_i[slot] && waiting_q[slot] && ((ahead & cand_i & waiting_q) == '0);
+    end
+  end
+
+  assign aged_grant = ((oldest_onehot & cand_i) != '0) && (age_q[slot_index(
+      oldest_onehot
+  )] >= AgeW'(IssueAgeLimit));
+  assign grant_onehot = aged_grant ? oldest_onehot : weighted_onehot;
+  assign grant_valid_o = (cand_i != '0);
+  assign grant_slot_o = slot_index(grant_onehot);
+
+  // credits
+  always_comb begin
+    credit_d = credit_q;
+    if (grant_valid_o && !aged_grant) begin
+      if (new_round) begin
+        for (int client = 0; client < NumClients; client++) begin
+          credit_d[client] = (weight_i[client] == '0) ? WeightW'(1) : weight_i[client];
+        end
+      end
+      credit_d[client_sel] = credit_d[client_sel] - WeightW'(1);
+    end
+  end
+
+  // age order of waiting slots
+  assign entry = cand_i & ~waiting_q;
+
+  always_comb begin
+    older_d = older_q;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (entry[slot]) begin
+        for (int other = 0; other < NumSlots; other++) begin
+          if (other != slot) begin
+            older_d[slot][other] = !waiting_q[other] && !(entry[other] && (other < slot));
+            older_d[other][slot] = !older_d[slot][other];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q     <= '0;
+      client_ptr_q <= '0;
+      slot_ptr_q   <= '0;
+      age_q        <= '0;
+      waiting_q    <= '0;
+      older_q      <= '0;
+    end else begin
+      credit_q  <= credit_d;
+      older_q   <= older_d;
+      waiting_q <= cand_i & ~grant_onehot;
+      if (grant_valid_o && !aged_grant) begin
+        client_ptr_q <= client_sel;
+        slot_ptr_q[client_sel] <= grant_slot_o;
+      end
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (!cand_i[slot] || grant_onehot[slot]) begin
+          age_q[slot] <= '0;
+        end else if (age_q[slot] != AgeW'(IssueAgeLimit)) begin
+          age_q[slot] <= age_q[slot] + AgeW'(1);
+        end
+      end
+    end
+  end
+
+  `KC_ASSERT(arb_grant_onehot_a, grant_valid_o |-> $onehot(grant_onehot))
+  `KC_ASSERT(arb_grant_requested_a, grant_valid_o |-> cand_i[grant_slot_o])
+  `KC_ASSERT_KNOWN(arb_grant_known_a, grant_valid_o)
+  `KC_COVER(arb_aged_grant_c, grant_valid_o && aged_grant)
+  `KC_COVER(arb_new_round_c, grant_valid_o && new_round && client_request != '0)
+
+endmodule
