@@ -7,8 +7,13 @@ TB_F := $(CURDIR)/dv/tb/kc_chol_tb.f
 TOP := kc_chol
 
 include tools/tools.mk
+-include tools/synth.mk
+-include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab venv test-top test-rsqrt test-dot clean
+.PHONY: all lint test elab venv synth coverage formal mutants clean \
+	test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
 
 all: lint test elab
 
@@ -28,8 +33,8 @@ lint:
 elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
-# unit and top-level tests
-test: test-rsqrt test-dot test-top
+# unit tests, top-level tests and the measured targets
+test: test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -38,10 +43,29 @@ test-dot: venv
 	$(call sim_cocotb,$(BUILD)/dot,$(CURDIR)/dv/unit/dot/tb_kc_dot_array.f,kc_dot_array,test_kc_dot_array,$(CURDIR)/dv/unit/dot:$(CURDIR)/dv/model)
 	$(VENV_PY) dv/check_results.py $(BUILD)/dot/results.xml
 
-TOP_TESTS ?= test_kc_chol
+# top-level cocotb module $(1) in build folder $(2)
+define run_top
+$(call sim_cocotb,$(BUILD)/$(2),$(TB_F),kc_chol_tb,$(1),$(CURDIR)/dv/tests:$(CURDIR)/dv/model)
+$(VENV_PY) dv/check_results.py $(BUILD)/$(2)/results.xml
+endef
+
 test-top: venv
-	$(call sim_cocotb,$(BUILD)/top,$(TB_F),kc_chol_tb,$(TOP_TESTS),$(CURDIR)/dv/tests:$(CURDIR)/dv/model)
-	$(VENV_PY) dv/check_results.py $(BUILD)/top/results.xml
+	$(call run_top,test_kc_chol,top)
+
+test-clients: venv
+	$(call run_top,test_kc_clients,clients)
+
+perf-batch: venv
+	$(call run_top,test_kc_perf,perf)
+
+accuracy: venv
+	$(call run_top,test_kc_accuracy,accuracy)
+
+fairness: venv
+	$(call run_top,test_kc_fairness,fairness)
+
+latency: venv
+	$(call run_top,test_kc_latency,latency)
 
 clean:
 	rm -rf $(BUILD)
