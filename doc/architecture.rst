@@ -1,0 +1,230 @@
+Kaposvar-CHOL architecture
+==========================
+
+Kaposvar-CHOL factors INT16 symmetric positive-definite matrices of order 1 to
+16 with a left-looking Cholesky algorithm. Up to 16 matrices are in flight, one
+in each slot, and their columns are interleaved on one array of eight 16-lane
+dot units, so the roughly 16-cycle dependency chain of one column is hidden by
+the other slots. The block has one clock and one reset, a 32-bit APB
+subordinate for its registers and one 256-bit AXI4 manager for descriptors,
+matrices, results and completion records. The slot count and dot-unit count
+are package parameters of ``kc_pkg``.
+
+.. code-block:: text
+
+          APB                                              AXI4 manager
+           |                                                 |      ^
+   +-------v--------+  descriptors   +-----------------------v------+---+
+   |    kc_regs     |<-------------->|             kc_dma             |
+   | rings, queues, |                | kc_dma_rd   kc_dma_xfer  kc_dma_wr
+   | irq, windows   |                | contexts    landing RAMs  rows, records
+   +-------+--------+                +----+-----------+--------^-------+
+           | parsed jobs                  |load done  |slot     | writeback
+   +-------v--------+  loads, transfers   |           |writes   | beats
+   |    kc_sched    |<--------------------+           |         |
+   | tags, frames,  |------------------------------+  |         |
+   | slots, records |   slot released              |  |         |
+   +----------------+<-----------------------+     |  |         |
+                                             |     v  v         |
+   +----------------+  column issue   +------+---------------+  |
+   |  kc_dot_array  |<----------------|       kc_seq         |--+
+   | 8 dot units,   |  scale commands | scoreboard, arbiter, |
+   | residuals,     |---------------->| pivot compare,       |
+   | 16 scale lanes |  pivots         | capture              |
+   +--+-------------+                 +---+-------------^----+
+      | column writes                     | pivots      | roots
+   +--v-----------------------------+  +--v-------------+----+
+   |        kc_slot_store           |  |      kc_rsqrt       |
+   | 8 row banks, reciprocal store  |  | normalize, seed,    |
+   +--------------------------------+  | two Newton steps    |
+                                       +---------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``kc_chol``
+     - Top level, reset synchronizer and wiring
+   * - ``kc_regs``, ``kc_ring``
+     - APB register file, one ring engine per client with an eight-entry
+       descriptor prefetch queue, descriptor parse and window checks, head
+       advance, interrupts, enable, halt and drain
+   * - ``kc_sched``
+     - Deficit round robin dispatch, 48 job tags, landing-frame and slot
+       allocation, two-slot guarantee, completion in ring order per client,
+       record requests
+   * - ``kc_dma_rd``
+     - 16 read contexts, descriptor fetches, matrix loads, read data routing by
+       ID
+   * - ``kc_dma_xfer``
+     - Landing buffer of eight 16-beat frames in two single-port RAMs, transfer
+       of a frame into a slot through the triangle unpacker, largest-diagonal
+       tracking
+   * - ``kc_dma_wr``
+     - L row, reciprocal and record writes, in-order data response queue, job
+       write completion, record acknowledgement
+   * - ``kc_slot_store``
+     - Eight row banks holding 16 slots of 16 rows of 20-bit elements, one read
+       port, transfer and result write ports with element masks, the
+       reciprocal store
+   * - ``kc_seq``
+     - Per-slot column scoreboard, weighted issue arbiter, pivot compare, scale
+       commands, row capture and writeback beats, slot release
+   * - ``kc_dot_array``
+     - Eight 16-lane dot units, residual buffer, 16 scale lanes, pivot finish
+   * - ``kc_rsqrt``
+     - Reciprocal square root and square root, one pivot per cycle
+
+Job flow
+--------
+
+A client writes descriptors into its ring and advances ``TAIL``. Its ring
+engine reads new entries into the prefetch queue and parses them. The
+scheduler dispatches the head of a queue, gives the job a tag and a landing
+frame, and asks the DMA to read the packed triangle into the frame. A
+descriptor that failed its checks takes a tag but no frame and completes at
+once.
+
+When the frame is full and a slot is free, the scheduler binds them. The
+transfer engine reads the frame one beat per cycle and writes each beat into
+the slot through fixed wiring, because element (i, k) of the packed triangle
+always sits in lane ``t mod 16`` of beat ``t / 16`` with ``t = i(i+1)/2 + k``.
+It tracks the largest diagonal element on the way and, after the last beat,
+starts the slot in the sequencer with the shift s and the raw ``a_00``. The
+frame is free as soon as it has been read, so the memory latency of the next
+matrix overlaps the computation of this one.
+
+The sequencer forms ``d_0`` and compares every pivot with the client's
+threshold. A passing pivot goes to the square-root unit. Column j of a slot is
+issued once column j-1 is written and ``d_j`` has passed. The issue reads the
+whole slot in one cycle. The dot array computes every residual of the column
+and the partial pivot of the next row, and the residuals wait in the residual
+buffer. When the reciprocal of ``d_j`` has returned as well, the sequencer
+sends a scale command. The scale lanes produce the whole column in one cycle,
+write it back to the slot and finish the next pivot ``d_(j+1)``, which returns
+to the sequencer for its compare. The chain from one reciprocal to the next is
+about 16 cycles, and up to 16 slots fill it.
+
+Each issue read also captures the row that the previous column completed.
+After the last column a capture read takes the final rows, the reciprocal
+store is read, and the sequencer queues the rows, the reciprocal words and an
+end marker to the write side before it releases the slot. The slot can be
+bound again in the next cycle, because nothing of the old job remains inside
+the compute pipeline.
+
+The write side turns each captured row into one or two single-beat writes with
+byte strobes over the row's own bytes. Data write responses are matched to
+jobs through an in-order queue in which the end marker of a job follows its
+last write, so a job's writes are complete when its marker reaches the head.
+The scheduler then requests the record. Records of a client leave in ring
+order on the client's own AXI ID, and the ring engine advances ``HEAD`` for
+each record response.
+
+Unit interfaces
+---------------
+
+Units exchange packed structs from ``kc_pkg``. A valid/ready interface holds
+its payload stable until it is accepted. An event is a one-cycle pulse that
+the receiver always accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From, to
+     - Kind
+     - Contract
+   * - ``desc_rd_req``, ``desc_rd_beat``
+     - regs, DMA
+     - valid/ready, event
+     - One burst of up to eight ring entries, one beat per entry
+   * - ``desc``
+     - regs, scheduler
+     - level and pop
+     - Parsed head of each client's prefetch queue
+   * - ``load_req``, ``load_done``
+     - scheduler, DMA
+     - valid/ready, event
+     - Fill a landing frame, report it full or failed
+   * - ``xfer_req``, ``xfer_done``
+     - scheduler, DMA
+     - valid/ready, event
+     - Copy a frame into a slot, report the frame free
+   * - ``slot_start``
+     - DMA, sequencer
+     - valid/ready
+     - Raised the cycle after the last transfer write at the earliest
+   * - slot read
+     - sequencer, slot store
+     - event
+     - Rows are valid in the next cycle and see every write of earlier cycles
+   * - ``issue``
+     - sequencer, dot array
+     - event
+     - Aligned with the read data
+   * - ``res_ready``, ``scale``
+     - dot array, sequencer
+     - event
+     - A scale command follows the residuals of its column
+   * - ``res_wr``, ``col_done``
+     - dot array, slot store and sequencer
+     - event
+     - A column is written and reported in the same cycle
+   * - ``pivot``, ``root_req``, ``root``
+     - dot array, sequencer, square root
+     - event
+     - ``d_(j+1)``, passing pivots, results at a fixed latency
+   * - ``wb``
+     - sequencer, DMA
+     - valid/ready
+     - Rows, reciprocal words and one end marker per job
+   * - ``slot_done``, ``wr_done``
+     - sequencer, DMA, scheduler
+     - event
+     - Slot released, data writes of a job acknowledged
+   * - ``rec_req``, ``rec_ack``
+     - scheduler, DMA, regs
+     - valid/ready, event
+     - Record write and its response
+
+Slot store
+----------
+
+Row r of a slot lives in bank ``r mod 8``, so a bank holds rows b and b+8 of
+every slot. Each row is 16 elements of 20 bits, kept as a 256-bit array of
+the upper 16 bits and a 64-bit guard array of the lower four, so no array
+exceeds 4,096 bits. One read returns all 16 rows of a slot. The transfer port
+and the result port write with element masks and never address the same slot
+in one cycle, because a slot is either loading or computing. Until column k
+is written, element (i, k) holds the raw element of A. The reciprocal store
+holds 16 entries of 24 bits per slot in two arrays.
+
+Compute pipeline
+----------------
+
+For columns below 8 each dot unit works as two 8-lane halves on rows b and
+b+8. From column 8 on, each unit computes one 16-lane dot for row b+8. The
+unit whose bank holds the pivot row computes the next row's partial pivot
+instead, from a second broadcast bus. A column therefore takes exactly one
+issue. Products are 20x20 bits, sums are exact, and the aligned element of A
+is subtracted in a saturating 48-bit step.
+
+The 16 scale lanes take a 24-bit window of each residual, chosen from the
+pivot's exponent, multiply it by the 18-bit reciprocal, round to nearest and
+saturate to 20 bits. The square-root unit normalizes its input by an even
+shift to a 16-bit mantissa, reads a seed from a 96-entry table and runs two
+Newton steps. The arithmetic of every step is fixed in the interface
+specification, section "Numerics".
+
+Reset
+-----
+
+``rst_ni`` is synchronized by ``kc_rst_sync``, which asserts asynchronously
+and releases on the second clock edge. Every unit resets from its output.
+Every valid and ready output of the ports and ``pready_o`` come from flops
+that reset to 0, so no port accepts a transfer while the logic behind it is in
+reset.
