@@ -1,3 +1,5 @@
+`include "kc_assert.svh"
+
 module kc_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
@@ -16,5 +18,8 @@ module kc_rst_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  // release takes two edges of a steady reset input
+  `KC_ASSERT(rst_release_delayed_a, $rose(rst_no) |-> $past(sync_q[0]))
 
 endmodule
