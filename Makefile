@@ -13,7 +13,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
+	test-rsqrt test-dot test-top test-random-init test-clients perf-batch accuracy fairness latency
 
 all: lint test elab
 
@@ -34,7 +34,7 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-top test-random-init test-clients perf-batch accuracy fairness latency
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -51,6 +51,10 @@ endef
 
 test-top: venv
 	$(call run_top,test_kc_chol,top)
+
+test-random-init: SIM_ARGS = $(RANDOM_INIT_ARGS)
+test-random-init: venv
+	$(call run_top,test_kc_chol,top_random)
 
 test-clients: venv
 	$(call run_top,test_kc_clients,clients)
