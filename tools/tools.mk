@@ -11,7 +11,7 @@ mkdir -p $(1) && cd $(1) && rm -f results.xml && \
   COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(3) PYGPI_PYTHON_BIN=$(VENV_PY) \
   GPI_USERS="$$($(VENV_PY) -m cocotb_tools.config --libpython);$$($(VENV_PY) -m cocotb_tools.config --pygpi-entry-point)" \
   PYTHONPATH=$(5) $(EXTRA_ENV) \
-  $(SIM_BIN) sim -F $(2) -I $(CURDIR)/rtl --top $(3) --timescale 1ns/1ps \
+  $(SIM_BIN) sim -F $(2) -I $(CURDIR)/rtl --top $(3) --timescale 1ns/1ps $(SIM_ARGS) \
   -vpi $$($(VENV_PY) -m cocotb_tools.config --lib-name-path vpi icarus) > sim.log 2>&1; \
   status=$$?; tail -n 40 sim.log; exit $$status
 endef
@@ -26,3 +26,6 @@ endef
 define elab_check
 cd $(dir $(1)) && $(SYN_BIN) lint --top $(2) --rules chip --no-latches --portable -I . -f $(notdir $(1))
 endef
+
+# start every flop of the block from a random value in two-state mode
+RANDOM_INIT_ARGS := --two-state=random:7 --two-state-module kc_chol
