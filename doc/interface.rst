@@ -301,10 +301,11 @@ one for each record whose write response has returned, and never past a record
 whose response has not returned.
 
 The block keeps a phase bit per client. It is 1 after a write to ``RING_BASE``
-or ``RING_SIZE`` and toggles each time the fetch position wraps from
-``RING_SIZE - 1`` to 0. Each record carries the phase that was current when
-its descriptor was fetched, so the records of the first pass through the ring
-carry 1, those of the second pass 0, and so on. Software that zeroes its ring
+or ``RING_SIZE`` and toggles each time the ring position wraps from
+``RING_SIZE - 1`` to 0. Each record carries the phase of the pass through the
+ring in which its entry lies, so the records of the first pass carry 1, those
+of the second pass 0, and so on, also when prefetched entries were dropped by
+a disable or a halt and fetched again. Software that zeroes its ring
 before use can poll the phase bit of the entry it is waiting for.
 
 Descriptor
@@ -525,8 +526,10 @@ pass, apart from ``RCP`` reaching its limit when m is exactly ``2^14``.
 Scheduling and AXI traffic
 --------------------------
 
-Each dispatched job takes a job tag. There are 48 tags, a client holds at
-most 40, and two are kept for each client that holds fewer than two. A job
+Each dispatched job takes a job tag. There are 48 tags and a client holds at
+most 40. A client may take a tag only while the free tags left after taking
+it still number at least the sum, over the other clients, of ``2 - h`` for
+every client that holds h < 2 tags. A job
 keeps its tag until its record write has been issued. Jobs run in up to 16
 slots, and jobs of all clients share the slots and the dot units by weight.
 The order in which different jobs' reads and writes appear on AXI is free.
@@ -602,8 +605,9 @@ their records. When nothing of the client is outstanding, ``DRAINED`` and
 the first entry that was not dispatched, with the current ``TAIL``.
 
 While the other clients keep the block fully loaded, a disabled client drains
-within 2,048 cycles plus the response time of its outstanding memory reads
-and writes.
+within 2,048 cycles, not counting the cycles in which at least one of its
+reads or writes is outstanding at the memory (from the address handshake to
+the last read beat or the write response).
 
 Requests that meet
 ------------------
@@ -627,6 +631,9 @@ Requests that meet
      - The new weight applies from the next scheduling round.
    * - Two clients' jobs ready for dispatch in one cycle
      - The order is free within the weights and guarantees.
+   * - A write that receives SLVERR or DECERR
+     - Whether its bytes reached memory is the memory's choice. The block
+       only reports the error.
    * - Writes of two jobs to overlapping memory
      - The order between them is free. Software must not overlap the outputs of
        jobs in flight.
