@@ -233,3 +233,365 @@ Running
 test can be selected with ``EXTRA_ENV=COCOTB_TEST_FILTER=test_order_one``.
 READ_ERR, WRITE_ERR, halts, several clients and the solve opcode are not
 covered by these tests.
+
+Measured targets
+----------------
+
+Four test modules measure the throughput, accuracy, fairness and latency
+targets of the requirements. Each runs in its own build folder, prints every
+figure on a line that starts with ``FIGURE`` (name, value and target), and
+fails when a target is missed. Every result is also compared bit-exactly with
+the model, as in the functional tests. The helpers are in
+``dv/tests/kc_measure.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Test
+     - Seed
+     - Figure
+     - Target
+   * - ``perf-batch``
+     - ``test_kc_perf.test_batch_throughput``
+     - 101
+     - Cycles from the doorbell to the last record of 64 order-16 matrices
+     - 2,000 or fewer
+   * - ``accuracy``
+     - ``test_kc_accuracy.test_random_accuracy``
+     - 401
+     - Share of 1,000 matrices whose every element of L is within 2 LSB of
+       the float64 factor
+     - 99 % or more
+   * - ``accuracy``
+     - ``test_kc_accuracy.test_write_stalls_full_load``
+     - 411
+     - Bit-exact results under long write-data stalls
+     - no difference
+   * - ``fairness``
+     - ``test_kc_fairness.test_weighted_issue_share``
+     - 201
+     - Issue share of each client divided by its weight share
+     - 0.95 to 1.05
+   * - ``latency``
+     - ``test_kc_latency.test_idle_client_latency``
+     - 301
+     - Latency of an order-16 job from an idle client under load, divided by
+       its idle-engine latency
+     - 1.5 or less
+
+Observation
+~~~~~~~~~~~
+
+A probe samples the following nets inside ``u_kc_chol`` on every rising edge,
+together with the AXI and APB handshakes. The nets are used for measurement
+only and never decide a functional check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Counted as
+   * - ``rd_valid``
+     - one cycle of the slot-store read port
+   * - ``scale_valid``
+     - one cycle of the scale lanes
+   * - ``root_req_valid``
+     - one pivot entering the square-root unit
+   * - ``issue_valid``, ``issue[16:13]``
+     - one dot-array issue for the slot in bits 16 to 13
+   * - ``slot_start_valid``, ``slot_start_ready``, ``slot_start``
+     - a matrix of client ``slot_start[41:40]`` entering slot
+       ``slot_start[51:48]``, when valid and ready are both high
+
+Each issue is attributed to the client whose matrix last entered the issue's
+slot. A slot start and an issue of the same slot in one cycle belong to
+different matrices, so the issue is counted before the start is applied.
+
+The doorbell cycle is the cycle in which the access phase of the ``TAIL``
+write completes. A job ends in the cycle of the W handshake of its record.
+Because every write is a single beat and AXI4 W carries no ID, the nth W beat
+is paired with the nth AW handshake, and the record is the beat whose address
+was sent on ``AWID`` 1 + c to the job's ring entry. A latency is the
+difference of the two cycles. A utilisation is the number of cycles in which
+a net or a handshake is high, divided by the length of the interval, both
+ends included. Outstanding writes are AW handshakes minus B handshakes.
+
+Memory and load
+~~~~~~~~~~~~~~~
+
+The throughput, fairness and latency tests switch off the random
+backpressure on all five AXI channels, because their figures are defined
+without it. The 100-cycle response latency and the random choice among due
+IDs are kept. The accuracy tests keep the standard backpressure.
+
+A saturating client is kept full by a feeder. Every 8 to 32 cycles it reads
+``HEAD`` of each client, checks the returned records and L, posts a new
+descriptor into every free ring entry and writes ``TAIL``. Each job has its
+own buffer for A and L, which is reused once ``HEAD`` has passed its record.
+The buffers take 1 KiB, or 640 bytes in the fairness and latency tests, which
+keep more jobs in flight. The feeder and the test share one lock for register
+accesses. Loaded matrices come
+from ``good_spd`` of ``dv/tests/kc_stimulus.py``, with orders drawn uniformly
+from the stated range and a generator seeded with the pair (test seed,
+client).
+
+Conditioned matrices
+~~~~~~~~~~~~~~~~~~~~
+
+``conditioned_spd`` draws a target condition number log-uniformly from 1 to
+1,000 and n eigenvalues log-uniformly between 1 and the target, with the
+smallest set to 1 and the largest to the target. It forms ``Q diag(lambda)
+Q^T`` with Q from the QR factorization of a standard normal matrix (signs
+fixed by the diagonal of R), scales it so that its largest diagonal is a
+value drawn log-uniformly from 16 to 32767, and rounds it to INT16. The
+rounded matrix is measured again and is drawn anew unless its smallest
+eigenvalue is positive, its condition number is at most 1,000 and the model
+factors it with ``DONE``. ``AFRAC`` is an even value from 0 to 14. An order-1
+matrix is its diagonal element.
+
+Measurements
+~~~~~~~~~~~~
+
+``test_batch_throughput`` writes 64 order-16 matrices with random ``AFRAC``
+into a ring of 128 entries and rings the doorbell once. It also prints the
+utilisation of the read port, the scale lanes, the square-root unit, the
+dot-array issue and the R and W channels over the batch, the peak number of
+outstanding writes, the data writes per matrix and the cycles of the first and
+last slot start.
+
+``test_random_accuracy`` runs 1,000 conditioned matrices of uniformly drawn
+order 1 to 16 through client 0 with a ring of 64 entries. When ``HEAD``
+passes a record, L is read back and compared with
+``numpy.linalg.cholesky(A / 2^AFRAC) * 2^LFRAC`` of the same INT16 input,
+with ``LFRAC`` from the record. A matrix misses when any element of the lower
+triangle differs by more than 2 LSB. Every miss is printed with its order,
+``AFRAC``, condition number and worst element.
+
+``test_write_stalls_full_load`` loads all four clients (weights 3, 1, 2 and 1,
+rings of 16) with 30 jobs each of order 1 to 16. On top of the standard
+backpressure, ``wready`` is held low for runs of 60 to 400 cycles between
+open runs of 10 to 120 cycles, so the write path fills and the sequencer has
+to hold its issues. Every result must be bit-exact. The run counts only when
+issues paused for at least 100 cycles at least once, which shows that the
+stall reached the issue path.
+
+``test_weighted_issue_share`` loads four clients with weights 4, 2, 1 and 1,
+rings of 64 entries and orders 4 to 16. After 1,500 cycles of warm-up, the
+issues of each client are counted over a window of 20,000 cycles. The ratio
+of client c is ``(issues_c / issues) / (weight_c / 8)``. The lowest ring fill
+seen by the feeder in the window is printed with it.
+
+``test_idle_client_latency`` uses client 3 (weight 1) as the idle client and
+one order-16 matrix with ``AFRAC`` 0. The job is first timed with the engine
+otherwise idle, which gives the reference. Clients 0 to 2 (weights 4, 2 and 1,
+rings of 64, orders 4 to 16) are then loaded. After 1,500 cycles the job is
+injected at ten phases. Phase k waits for the next record of client 0 and
+then for 23k cycles before the doorbell, and each injection waits for the
+previous one to retire. The load is then drained and each loaded ring is
+refilled with an order-16 job followed by order-1 jobs, which the feeder keeps
+topping up. The job is injected once more as soon as the order-16 job of
+every loaded client has entered a slot, while the order-1 jobs wait behind
+it. The worst of the ten phases and this case must each stay within 1.5 times
+the reference.
+
+Four-client tests
+-----------------
+
+The tests in ``dv/tests/test_kc_clients.py`` run all four clients at once and
+cover isolation, the error and halt paths, disable and drain, write ordering,
+reset under load, job tags and the per-client access rules. They run with
+``make test-clients`` in ``build/clients/`` in about three minutes.
+
+Layout
+~~~~~~
+
+Each client owns one quarter of the test memory as its window (64 KiB from
+``0x4000_0000 + 0x1_0000 * c``). Its ring is placed at the base of the window
+and its 60 job slots of 1 KiB follow from offset 0x1000, so no two clients
+share a byte. The slots of a client are reused in turn once 60 jobs have been
+posted.
+
+After the clients are configured, most tests restrict the bus further. Every
+read must then lie inside a ring or inside the A range of a posted job, and
+every data write inside the L range of a posted job.
+
+Environment additions
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Function
+   * - Read error rules
+     - A read burst that overlaps a given range is answered with SLVERR or
+       DECERR, on every beat or only on the beats inside the range. The start
+       address of every failed burst is kept.
+   * - Write error rules
+     - A write to a given range, optionally on one ``AWID`` only, is answered
+       with SLVERR or DECERR. The data is still stored, so an L or record
+       write that fails is expected in memory.
+   * - Read delays
+     - Reads that start inside a given range are answered a fixed number of
+       cycles late.
+   * - Write-response jitter
+     - Each write response is delayed by a random 0 to N cycles. Responses of
+       one ID keep their order.
+   * - Bus trace
+     - The monitor can log every AR, R-last, AW and B handshake with its cycle,
+       ID and address. The drain time, tag occupancy and safety-client latency
+       are computed from it.
+   * - Record count
+     - Every record write is counted per ring entry. At the end of a test each
+       entry must have exactly as many record writes as records retired.
+   * - Register model
+     - A halt event sets ``HALTED``, ``HALT_CAUSE``, ``FAIL_INDEX`` and
+       ``IRQ_STATUS.ERROR`` and clears ``ENABLE``. A later halt keeps the first
+       cause and index. An accepted enable clears ``HALTED`` and
+       ``HALT_CAUSE``.
+
+Note that the memory wakes up for every new request, because a request can
+fall due before those already queued once delays or jitter are in use.
+
+Every test ends by reading ``HEAD`` of each client, comparing every register
+and ``irq_o`` with the model, checking the record counts and comparing the
+whole memory with the expected image. Each test body runs under a cycle
+watchdog as well as the simulation-time limit of its decorator.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+   * - ``test_four_clients``
+     - 101
+     - Weights 4, 2, 1 and 1 and ``EPSILON`` 0, 0x40, 0x180 and 0x10. Client
+       0 first runs 16 order-16 jobs, then clients 1 to 3 run 12 jobs each of
+       order 1 to 8 in the slots just freed. Finally all four run 20 jobs of
+       order 1 to 16 together, and each ring also receives three order-16
+       matrices that sit at the pivot threshold of client 2, so the same data
+       ends differently on different clients.
+   * - ``test_read_error``
+     - 102
+     - Four clients with 16 jobs each. On client 1, an order-16 job gets
+       SLVERR on the third beat of A only, and an order-12 job gets DECERR on
+       every beat of A. Exactly those two records must read ``READ_ERR``, and
+       no write may touch their L ranges.
+   * - ``test_write_error``
+     - 103
+     - Four clients with 16 jobs each. An order-16 job of client 0 gets
+       DECERR on its second reciprocal beat, and an order-9 job of client 3
+       gets SLVERR on its first L beat. Exactly those two records must read
+       ``WRITE_ERR``, with L and the reciprocals written in full.
+   * - ``test_descriptor_error``
+     - 104
+     - Client 1 posts 24 jobs in a ring of 32, and the descriptor read that
+       covers entry 12 fails with SLVERR. The client must halt with cause 1,
+       ``FAIL_INDEX`` at the first entry of that read and ``irq_o[1]`` high.
+       It must drain with ``HEAD`` at or before that entry, and every entry
+       from ``HEAD`` on must be untouched. After the enable it must finish the
+       ring and a clean batch of 14 jobs that wraps it. Clients 0, 2 and 3 run
+       36 jobs each throughout.
+   * - ``test_record_error``
+     - 105
+     - Client 2 posts 44 jobs in a ring of 64. The record of entry 6 fails
+       with SLVERR and that of entry 9 with DECERR. The client must halt with
+       cause 2 and ``FAIL_INDEX`` 6, ``HEAD`` must pass every dispatched job,
+       entry 9 must fail only if it was dispatched, and the undispatched
+       entries must be untouched. After the enable, no ring entry below
+       ``HEAD`` may be read again, and the rest of the ring and a clean batch
+       of 16 jobs must complete.
+   * - ``test_drain_time``
+     - 106
+     - Clients 0 to 2 each run 44 order-16 jobs. Client 3 posts 28 jobs of
+       order 8 to 16 and is disabled after four records, with only
+       ``IRQ_ENABLE.DRAINED`` set. The drain time is measured as described
+       below and must not exceed 2,048 cycles. The untouched entries are then
+       run after a new enable.
+   * - ``test_weight_change``
+     - 107
+     - Four clients with 28 jobs each. Every 300 cycles all four weights are
+       rewritten (four sets, among them 1 and 15), together with a write
+       without privilege and a write of 0, which must both be refused.
+   * - ``test_response_order``
+     - 108
+     - Rings of 16, 24, 32 and 12 entries with 30 jobs each, write-response
+       jitter of 200 cycles and ``HEAD`` polled every 4 cycles. Records must
+       be issued in ring order, and ``HEAD`` must never pass a record whose
+       response has not been seen. More than half as many responses as there
+       are records must overtake an older write of another ID. The stall
+       budget is 8,000 cycles, because the jitter slows the data writes.
+   * - ``test_reset_busy``
+     - 109
+     - Four clients with 20 jobs each are reset after three records of client
+       0. A privileged ``WIN_BASE`` write of client 2 starts in the first
+       cycle after ``rst_ni`` rises and must take effect. The outputs must
+       stay low for two edges, every register must read its reset value, and
+       memory may change only in the rings and in the L ranges of unfinished
+       jobs. A clean batch of 16 jobs per client follows.
+   * - ``test_job_tags``
+     - 110
+     - Client 3 (weight 1) first runs one order-16 job alone. Clients 0 and 1
+       (weight 4, rings of 64) then each post an order-16 job, whose A reads
+       are delayed by 3,000 cycles, followed by 56 order-1 jobs. After 1,000
+       cycles client 3 posts the same kind of job again. Its record must
+       return before the first record of clients 0 and 1. A job counts as
+       holding a tag from its first A read to its record write. No client may
+       hold more than 40, clients 0 and 1 together may hold at most 44 while
+       clients 2 and 3 hold none, and together they must reach at least 40,
+       so the backlog really held the tags.
+   * - ``test_register_access``
+     - 111
+     - For each client in turn, an order-16 job with a delayed A read and two
+       small jobs keep the client busy. While it is enabled and again after
+       ``ENABLE`` is cleared but before it drains, writes of ``RING_BASE``,
+       ``RING_SIZE``, ``WIN_BASE`` and ``WIN_LIMIT``, with and without
+       privilege, a second enable and ``TAIL`` at ``RING_SIZE`` are refused,
+       while ``TAIL`` within the ring and a privileged ``WEIGHT`` are
+       accepted. Once drained, window writes need privilege, an enable with
+       the ring outside the window is refused, and a new ring of 8 entries
+       with a lowered window runs ten jobs.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The drain time runs from the completion of the disable write to the rising
+edge of ``irq_o[3]``. The memory time is the number of cycles in that
+interval during which at least one request of client 3 was waiting for the
+memory, from its AR or AW handshake to its last R beat or its B handshake.
+Requests of client 3 are its records and every read or data write inside its
+window. The net drain time is the drain time less the memory time.
+
+The safety-client latency is measured from the completion of the ``TAIL``
+write, to the first A read of the job (dispatch) and to the B handshake of
+its record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Seen
+     - Limit
+   * - Drain time, total
+     - 852 cycles
+     - none
+   * - Drain time, net of memory time
+     - 3 cycles
+     - 2,048 cycles
+   * - Safety job, dispatch, idle and behind the backlog
+     - 117 and 117 cycles
+     - none
+   * - Safety job, record, idle and behind the backlog
+     - 793 and 798 cycles
+     - before the backlog's first record
+   * - Tags held by clients 0 and 1 at the safety doorbell
+     - 16 and 28
+     - 44 together
+
+The client under drain always has a request at the memory, so the memory time
+covers almost the whole drain. The total alone is already below the limit.

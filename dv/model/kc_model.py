@@ -66,6 +66,9 @@ CLIENT_REGISTERS = {
     "FAIL_INDEX": FAIL_INDEX,
 }
 
+HALT_DESC_READ = 1
+HALT_RECORD_WRITE = 2
+
 IRQ_DONE = 1
 IRQ_ERROR = 2
 IRQ_DRAINED = 4
@@ -603,6 +606,8 @@ class RegisterModel:
                 c.enable = 1
                 c.drained = 0
                 c.was_enabled = True
+                c.halted = 0
+                c.halt_cause = 0
             else:
                 c.enable = 0
             return False
@@ -649,6 +654,17 @@ class RegisterModel:
         c = self.clients[client]
         c.head = (c.head + count) % max(c.ring_size, 1)
         c.irq_status |= IRQ_DONE
+
+    def halt(self, client, cause, fail_index):
+        """The client stops on a descriptor read error (1) or a record write error (2)."""
+        c = self.clients[client]
+        c.enable = 0
+        if c.halted:
+            return
+        c.halted = 1
+        c.halt_cause = cause
+        c.fail_index = fail_index
+        c.irq_status |= IRQ_ERROR
 
     def became_drained(self, client):
         c = self.clients[client]

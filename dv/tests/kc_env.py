@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.queue import Queue
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, Lock, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi.axi_channels import (
     AxiARSink,
@@ -88,6 +88,11 @@ class AxiMemory:
         self.r_event = Event()
         self.write_errors = {}
         self.read_errors = {}
+        self.read_rules = []
+        self.write_rules = []
+        self.read_delays = []
+        self.b_jitter = 0
+        self.b_due = {}
         self.tasks = []
         self.start()
 
@@ -107,6 +112,61 @@ class AxiMemory:
             channel.clear()
         self.b_queue.clear()
         self.r_queue.clear()
+        self.b_due = {}
+
+    def fail_reads(self, start, end, response=2, whole_burst=True, count=1):
+        """Answer the next count read bursts that overlap [start, end) with an error.
+
+        Without whole_burst only the beats inside the range fail. The start
+        address of every failed burst is kept in hits.
+        """
+        rule = {"start": start, "end": end, "response": response, "whole": whole_burst,
+                "count": count, "hits": []}
+        self.read_rules.append(rule)
+        return rule
+
+    def fail_writes(self, start, end, response=2, awid=None, count=None):
+        rule = {"start": start, "end": end, "response": response, "awid": awid,
+                "count": count, "hits": []}
+        self.write_rules.append(rule)
+        return rule
+
+    def delay_reads(self, start, end, cycles):
+        self.read_delays.append((start, end, cycles))
+
+    def clear_rules(self):
+        self.read_rules = []
+        self.write_rules = []
+        self.read_delays = []
+        self.b_jitter = 0
+
+    def _write_response(self, awid, address):
+        response = self.write_errors.get(address, 0)
+        for rule in self.write_rules:
+            if rule["count"] == 0 or not rule["start"] <= address < rule["end"]:
+                continue
+            if rule["awid"] is not None and rule["awid"] != awid:
+                continue
+            if rule["count"] is not None:
+                rule["count"] -= 1
+            rule["hits"].append(address)
+            response = rule["response"]
+        return response
+
+    def _read_responses(self, address, beats):
+        responses = [self.read_errors.get(address, 0)] * beats
+        end = address + BEAT * beats
+        for rule in self.read_rules:
+            if rule["count"] == 0 or not (address < rule["end"] and rule["start"] < end):
+                continue
+            if rule["count"] is not None:
+                rule["count"] -= 1
+            rule["hits"].append(address)
+            for beat in range(beats):
+                beat_address = address + BEAT * beat
+                if rule["whole"] or (beat_address < rule["end"] and rule["start"] < beat_address + BEAT):
+                    responses[beat] = rule["response"]
+        return responses
 
     def contains(self, address, length=1):
         return MEM_BASE <= address and address + length <= MEM_BASE + MEM_SIZE
@@ -139,8 +199,14 @@ class AxiMemory:
                 for byte in range(BEAT):
                     if strobe >> byte & 1:
                         self.data[offset + byte] = data[byte]
-            response = self.write_errors.get(address, 0)
-            self.b_queue.append((cycle_now() + LATENCY, awid, response))
+            response = self._write_response(awid, address)
+            due = cycle_now() + LATENCY
+            if self.b_jitter:
+                # responses of one id keep their order, so the jitter only
+                # reorders responses across ids
+                due = max(due + self.choice.randrange(self.b_jitter + 1), self.b_due.get(awid, 0))
+                self.b_due[awid] = due
+            self.b_queue.append((due, awid, response))
             self.b_event.set()
 
     async def _next_due(self, queue, event, active):
@@ -152,7 +218,10 @@ class AxiMemory:
             if due:
                 return due
             if active:
-                await ClockCycles(self.clock, min(entry[0] for entry in active) - now)
+                # wake early for a new entry, which can fall due first when
+                # delays or jitter are in use
+                event.clear()
+                await First(ClockCycles(self.clock, min(entry[0] for entry in active) - now), event.wait())
             else:
                 event.clear()
                 await event.wait()
@@ -178,7 +247,13 @@ class AxiMemory:
     async def _read_loop(self):
         while True:
             ar = await self.ar.recv()
-            self.r_queue.append((cycle_now() + LATENCY, ar, 0))
+            address = int(ar.araddr)
+            due = cycle_now() + LATENCY
+            for start, end, cycles in self.read_delays:
+                if start <= address < end:
+                    due += cycles
+            responses = self._read_responses(address, int(ar.arlen) + 1)
+            self.r_queue.append((due, ar, 0, responses))
             self.r_event.set()
 
     async def _r_loop(self):
@@ -186,7 +261,7 @@ class AxiMemory:
         while True:
             due = await self._next_due(self.r_queue, self.r_event, active)
             entry = self._pick(due, lambda e: int(e[1].arid))
-            _, ar, beat = entry
+            _, ar, beat, responses = entry
             address = int(ar.araddr)
             beats = int(ar.arlen) + 1
             beat_address = (address & ~(BEAT - 1)) + BEAT * beat
@@ -201,7 +276,7 @@ class AxiMemory:
                 AxiRTransaction(
                     rid=int(ar.arid),
                     rdata=data,
-                    rresp=self.read_errors.get(address, 0),
+                    rresp=responses[beat],
                     rlast=int(beat == beats - 1),
                 )
             )
@@ -222,6 +297,12 @@ class BusMonitor:
         self.held_ar = None
         self.open_burst = None
         self.record_responses = {}
+        self.record_writes = {}
+        self.trace = None
+
+    def note(self, *event):
+        if self.trace is not None:
+            self.trace.append((cycle_now(), *event))
 
     def _address_checks(self, kind, address, length, size, burst, lock, cache, prot, qos):
         name = f"{kind} 0x{address:08x}"
@@ -284,6 +365,9 @@ class BusMonitor:
         if self.write_count > MAX_WRITES:
             self.env.error(f"{self.write_count} writes outstanding")
         self.writes.append((awid, address))
+        self.note("aw", awid, address)
+        if client_of_id(awid) is not None:
+            self.record_writes[address] = self.record_writes.get(address, 0) + 1
         if self.write_count >= 32:
             self.env.cover("writes_outstanding_32")
         self.env.on_write_address(awid, address)
@@ -318,6 +402,7 @@ class BusMonitor:
         if arid in self.reads:
             self.env.error(f"read 0x{address:08x}: arid {arid} already outstanding")
         self.reads[arid] = address
+        self.note("ar", arid, address, length)
         self.env.cover(f"arlen_{length}")
         if len(self.reads) == MAX_READS:
             self.env.cover("reads_outstanding_16")
@@ -332,7 +417,7 @@ class BusMonitor:
             if self.open_burst is not None and rid != self.open_burst:
                 self.env.cover("r_interleaved")
             if value_of(dut.m_axi_rlast):
-                self.reads.pop(rid, None)
+                self.note("r", rid, self.reads.pop(rid, None))
                 self.open_burst = None
             else:
                 self.open_burst = rid
@@ -350,6 +435,7 @@ class BusMonitor:
             self.env.error(f"write response on id {bid} with no write outstanding")
             return
         self.write_count -= 1
+        self.note("b", bid, address, value_of(dut.m_axi_bresp))
         if client_of_id(bid) is not None:
             self.record_responses[address] = self.record_responses.get(address, 0) + 1
 
@@ -367,6 +453,7 @@ class RegisterPort:
         # completion is captured here instead and compared with the model
         self.host.pslverr_present = False
         self.completions = Queue()
+        self.lock = Lock()
         cocotb.start_soon(self._monitor())
 
     async def _monitor(self):
@@ -385,9 +472,10 @@ class RegisterPort:
         return await self.completions.get()
 
     async def write(self, address, data, strobe=0xF, privileged=False, expect_error=None):
-        self.host.write_nowait(address, data, strb=strobe, prot=int(privileged))
-        error, _ = await self.completions.get()
-        await self.host.wait()
+        async with self.lock:
+            self.host.write_nowait(address, data, strb=strobe, prot=int(privileged))
+            error, _ = await self.completions.get()
+            await self.host.wait()
         if expect_error is not None and bool(error) != expect_error:
             self.env.error(
                 f"apb write 0x{address:03x} = 0x{data:08x} strobe {strobe:x} "
@@ -396,10 +484,11 @@ class RegisterPort:
         return bool(error)
 
     async def read(self, address, privileged=False):
-        self.host.read_nowait(address, prot=int(privileged))
-        error, data = await self.completions.get()
-        await self.host.wait()
-        self.host.queue_rx.clear()
+        async with self.lock:
+            self.host.read_nowait(address, prot=int(privileged))
+            error, data = await self.completions.get()
+            await self.host.wait()
+            self.host.queue_rx.clear()
         return data, bool(error)
 
 
@@ -418,6 +507,8 @@ class Env:
         self.record_ranges = {}
         self.record_next = {}
         self.job_ranges = {}
+        self.read_ranges = None
+        self.write_ranges = None
         self.expected = None
 
         dut.inst_id.value = inst_id
@@ -433,6 +524,7 @@ class Env:
         fill = np.random.default_rng(seed + 1000).integers(0, 256, MEM_SIZE, dtype=np.uint8)
         self.memory.data[:] = fill.tobytes()
         self.expected = bytearray(self.memory.data)
+        self.baseline = bytearray(self.memory.data)
         self.monitor = BusMonitor(dut, self)
         self.regs = RegisterPort(dut, self)
 
@@ -491,6 +583,16 @@ class Env:
         self.memory.write(address, data)
         offset = address - MEM_BASE
         self.expected[offset : offset + len(data)] = data
+        self.baseline[offset : offset + len(data)] = data
+
+    def untouched(self, start, end):
+        """True when [start, end) still holds what the testbench last wrote there."""
+        return self.memory.data[start - MEM_BASE : end - MEM_BASE] == self.baseline[start - MEM_BASE : end - MEM_BASE]
+
+    def restrict_traffic(self):
+        """From now on reads must fall in a ring or a posted A range, data writes in a posted L range."""
+        self.read_ranges = [tuple(r) for r in self.record_ranges.values()]
+        self.write_ranges = []
 
     def expect_bytes(self, writes):
         for address, value in writes.items():
@@ -512,6 +614,7 @@ class Env:
 
     def accept_memory(self):
         self.expected = bytearray(self.memory.data)
+        self.baseline = bytearray(self.memory.data)
 
     # window bookkeeping
 
@@ -529,6 +632,10 @@ class Env:
         for start, stop, label in self.forbidden:
             if address < stop and start < end:
                 self.error(f"read 0x{address:08x} len {length} touches {label}")
+        if self.read_ranges is not None and not any(
+            start <= address and end <= stop for start, stop in self.read_ranges
+        ):
+            self.error(f"read 0x{address:08x} len {length} outside every ring and posted A range")
 
     def on_write_address(self, awid, address):
         for start, stop, label in self.forbidden:
@@ -557,6 +664,10 @@ class Env:
                     self.error(f"record 0x{address:08x} issued before its L data was complete")
         elif awid != 0:
             self.error(f"write 0x{address:08x} on id {awid}")
+        elif self.write_ranges is not None and not any(
+            start <= address < stop for start, stop in self.write_ranges
+        ):
+            self.error(f"data write 0x{address:08x} outside every posted L range")
 
     def on_write_data(self, awid, address, strobe, data):
         if client_of_id(awid) is not None and strobe != (1 << BEAT) - 1:
@@ -621,6 +732,8 @@ class Client:
         self.tail = 0
         self.pending = deque()
         self.results = []
+        self.retired = []
+        self.poll_cycles = 20
 
     async def configure(self, irq_enable=0):
         env = self.env
@@ -693,6 +806,10 @@ class Client:
                 env.forbid(desc.a_addr, desc.a_addr + km.a_bytes(n), f"A of bad entry {index}")
         else:
             env.job_ranges[address] = (desc.l_addr, desc.l_addr + km.l_bytes(desc.order))
+            if env.read_ranges is not None:
+                env.read_ranges.append((desc.a_addr, desc.a_addr + km.round_up(km.a_bytes(desc.order), BEAT)))
+            if env.write_ranges is not None:
+                env.write_ranges.append((desc.l_addr, desc.l_addr + km.l_bytes(desc.order)))
         self.pending.append((index, address, record, job))
         self.tail = self.ring.fetch
         return job
@@ -715,7 +832,7 @@ class Client:
                 )
                 return False
             if len(self.pending) > keep:
-                await ClockCycles(env.dut.clk, 20)
+                await ClockCycles(env.dut.clk, self.poll_cycles)
         return True
 
     def _retire(self, index, address, record, job):
@@ -728,6 +845,7 @@ class Client:
         else:
             env.monitor.record_responses[address] = responses - 1
         self.results.append((job, seen))
+        self.retired.append(address)
         decoded = km.decode_record(seen)
         env.cover(f"status_{km.STATUS_NAMES.get(decoded['status'], decoded['status'])}")
         env.cover(f"phase_{decoded['phase']}")

@@ -1,17 +1,35 @@
 import numpy as np
 
 import kc_model as km
-from kc_env import JobSlot
+from kc_env import JOB_STRIDE, MEM_BASE, MEM_SIZE, RING_AREA, JobSlot
+
+WINDOW_BYTES = MEM_SIZE // km.NUM_CLIENTS
+SLOTS_PER_WINDOW = (WINDOW_BYTES - RING_AREA) // JOB_STRIDE
 
 
 class Allocator:
-    def __init__(self, first=0):
+    """Job slots from first on, reused from the start after count slots."""
+
+    def __init__(self, first=0, count=None):
+        self.first = first
+        self.count = count
         self.next = first
 
     def take(self):
         slot = JobSlot(self.next)
         self.next += 1
+        if self.count is not None and self.next == self.first + self.count:
+            self.next = self.first
         return slot
+
+
+def window(client):
+    base = MEM_BASE + WINDOW_BYTES * client
+    return base, base + WINDOW_BYTES
+
+
+def window_allocator(client):
+    return Allocator(WINDOW_BYTES // JOB_STRIDE * client, SLOTS_PER_WINDOW)
 
 
 def good_spd(rng, n, frac, diagonal_max=None, epsilon=0, tries=200):
@@ -73,3 +91,12 @@ def random_fields(rng):
         "extra_word1": int(rng.integers(0, 1 << 16)) << 16,
         "spare": tuple(int(v) for v in rng.integers(0, 1 << 32, 3)),
     }
+
+
+def spd_jobs(env, rng, allocator, orders, tag_base, epsilon=0):
+    descs = []
+    for index, n in enumerate(orders):
+        frac = 2 * int(rng.integers(0, 8))
+        a = good_spd(rng, int(n), frac, epsilon=epsilon)
+        descs.append(place(env, allocator, a, frac, tag_base + index))
+    return descs

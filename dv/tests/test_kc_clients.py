@@ -1,0 +1,759 @@
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+
+import kc_model as km
+import kc_stimulus as st
+from kc_env import BEAT, CLOCK_NS, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, value_of
+
+SLVERR = 2
+DECERR = 3
+STALL = 3000
+ENABLED = 1
+DRAINED = 2
+HALTED = 4
+CLIENTS = range(km.NUM_CLIENTS)
+GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
+
+
+async def start(dut, seed):
+    env = Env(dut, seed)
+    await env.reset()
+    return env
+
+
+async def guarded(env, body, cycles):
+    await with_timeout(body, cycles * CLOCK_NS, "ns")
+    env.finish()
+
+
+async def make_clients(env, sizes=(32, 32, 32, 32), weights=(1, 1, 1, 1),
+                       epsilons=(0, 0, 0, 0), irq_enable=0):
+    clients = []
+    for c in CLIENTS:
+        base, limit = st.window(c)
+        client = Client(env, c, base, sizes[c], win_base=base, win_limit=limit,
+                        epsilon=epsilons[c])
+        await env.client_write(c, km.WEIGHT, weights[c], privileged=True)
+        await client.configure(irq_enable)
+        clients.append(client)
+    return clients
+
+
+async def drive(client, items, budget=STALL):
+    """Post (descriptor, error flags) items as the ring allows and collect every record."""
+    queue = deque(items)
+    while queue or client.pending:
+        posted = False
+        while queue and client.free_entries() > 0:
+            item = queue.popleft()
+            desc, flags = item if isinstance(item, tuple) else (item, {})
+            client.post(desc, **flags)
+            posted = True
+        if posted:
+            await client.ring_doorbell()
+        keep = max(len(client.pending) - 4, 0) if queue else 0
+        if not await client.collect(budget, keep):
+            return False
+    return True
+
+
+async def together(*coroutines):
+    tasks = [cocotb.start_soon(c) for c in coroutines]
+    return [await task for task in tasks]
+
+
+async def read_all(env, label=""):
+    for address in GLOBAL_REGISTERS:
+        await env.read_reg(address, label=label)
+    for client in CLIENTS:
+        for offset in km.CLIENT_REGISTERS.values():
+            await env.read_reg(km.client_address(client, offset), label=label)
+    env.check_irq(label)
+
+
+async def wait_status(env, client, mask, budget=STALL):
+    start = cycle_now()
+    while True:
+        status = await env.client_read(client, km.STATUS, check=False)
+        if status & mask:
+            return status
+        if cycle_now() - start > budget:
+            env.error(f"client {client}: STATUS 0x{status:x} lacks 0x{mask:x} after {budget} cycles")
+            return status
+        await ClockCycles(env.dut.clk, 8)
+
+
+def check_records_once(env, clients):
+    """Each ring entry saw as many record writes as records were retired from it."""
+    for client in clients:
+        start, end = env.record_ranges.get(client.index, (client.ring.base, client.ring.base))
+        expected = {}
+        for address in client.retired:
+            expected[address] = expected.get(address, 0) + 1
+        seen = {a: n for a, n in env.monitor.record_writes.items() if start <= a < end}
+        for address in sorted(set(seen) | set(expected)):
+            if seen.get(address, 0) != expected.get(address, 0):
+                env.error(
+                    f"client {client.index} entry {(address - start) // BEAT}: "
+                    f"{seen.get(address, 0)} record writes, expected {expected.get(address, 0)}"
+                )
+
+
+async def final_checks(env, clients, label):
+    for client in clients:
+        await client.sync_head()
+        env.check(not client.pending, f"{label}: client {client.index} has {len(client.pending)} records missing")
+    await ClockCycles(env.dut.clk, 2)
+    await read_all(env, f"{label}: ")
+    check_records_once(env, clients)
+    env.check_memory(label)
+
+
+def check_untouched(env, client, label):
+    """Entries from HEAD on still hold their descriptors and their L ranges were not written."""
+    for index, address, _, job in client.pending:
+        env.check(env.untouched(address, address + BEAT),
+                  f"{label}: entry {index} overwritten before it was run")
+        desc = job.desc
+        env.check(env.untouched(desc.l_addr, desc.l_addr + km.l_bytes(desc.order)),
+                  f"{label}: L of entry {index} written before it was run")
+
+
+def ring_reads_below(env, trace, client, head):
+    ring = client.ring
+    for event in trace:
+        if event[1] != "ar":
+            continue
+        address = event[3]
+        if ring.base <= address < ring.entry_address(head):
+            env.error(
+                f"client {client.index}: entry {(address - ring.base) // BEAT} read again "
+                f"after the restart at {head}, a record read as a descriptor"
+            )
+
+
+def spans(trace, owner):
+    """Memory wait intervals of the requests that owner(kind, id, address) claims."""
+    reads = {}
+    writes = deque()
+    intervals = []
+    for event in trace:
+        cycle, kind = event[0], event[1]
+        if kind == "ar":
+            reads[event[2]] = (cycle, event[3])
+        elif kind == "r":
+            issued = reads.pop(event[2], None)
+            if issued and owner("r", None, issued[1]):
+                intervals.append((issued[0], cycle))
+        elif kind == "aw":
+            writes.append((cycle, event[2], event[3]))
+        elif kind == "b":
+            for index, (issued, awid, address) in enumerate(writes):
+                if awid == event[2]:
+                    del writes[index]
+                    if owner("w", awid, address):
+                        intervals.append((issued, cycle))
+                    break
+    return intervals
+
+
+def covered(intervals, start, end):
+    total = 0
+    last = start
+    for low, high in sorted(intervals):
+        low, high = max(low, last), min(high, end)
+        if high > low:
+            total += high - low
+            last = high
+    return total
+
+
+# isolation
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_four_clients(dut):
+    env = await start(dut, 101)
+    rng = env.rng
+    epsilons = (0, 0x40, 0x180, 0x10)
+    clients = await make_clients(env, weights=(4, 2, 1, 1), epsilons=epsilons)
+    env.restrict_traffic()
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+
+    async def body():
+        # client 0 fills every slot with order 16
+        big = st.spd_jobs(env, rng, allocators[0], [16] * 16, 0x1000)
+        env.check(await drive(clients[0], big), "order-16 wave stalled")
+
+        # the other clients reuse those slots with smaller orders
+        waves = []
+        for c in (1, 2, 3):
+            orders = rng.integers(1, 9, 12)
+            waves.append(drive(clients[c], st.spd_jobs(env, rng, allocators[c], orders, 0x1000 * (c + 1),
+                                                        epsilons[c])))
+        env.check(all(await together(*waves)), "small-order wave stalled")
+
+        # shared matrices at the pivot threshold
+        shared = []
+        for column in (3, 9, 15):
+            shared.append((column, st.fail_at(rng, 16, column, 0, margin=0, epsilon=0x180)))
+        mixed = []
+        for c in CLIENTS:
+            orders = rng.integers(1, 17, 20)
+            descs = st.spd_jobs(env, rng, allocators[c], orders, 0x1000 * (c + 1) + 0x100, epsilons[c])
+            for column, a in shared:
+                descs.insert(int(rng.integers(0, len(descs))),
+                             st.place(env, allocators[c], a, 0, 0x1000 * (c + 1) + 0x200 + column))
+            mixed.append(drive(clients[c], descs))
+        env.check(all(await together(*mixed)), "mixed wave stalled")
+
+        statuses = {}
+        for client in clients:
+            for job, _ in client.results:
+                if job.desc.user_tag & 0xF00 == 0x200:
+                    statuses.setdefault(job.desc.user_tag & 0xF, set()).add(job.status)
+        env.check(any(len(s) > 1 for s in statuses.values()),
+                  f"stimulus: shared matrices end alike under every EPSILON {statuses}")
+        await final_checks(env, clients, "four clients")
+
+    await guarded(env, body(), 60000)
+
+
+# errors
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_read_error(dut):
+    env = await start(dut, 102)
+    rng = env.rng
+    clients = await make_clients(env)
+    env.restrict_traffic()
+    batches = []
+    rules = []
+    for c in CLIENTS:
+        allocator = st.window_allocator(c)
+        descs = st.spd_jobs(env, rng, allocator, rng.integers(1, 17, 16), 0x2000 + 0x100 * c)
+        if c == 1:
+            # one beat in the middle of a burst, then every beat of a job
+            for position, n, response, whole in ((5, 16, SLVERR, False), (10, 12, DECERR, True)):
+                desc = st.spd_jobs(env, rng, allocator, [n], 0x2180 + position)[0]
+                if whole:
+                    low, high = desc.a_addr, desc.a_addr + km.a_bytes(n)
+                else:
+                    low, high = desc.a_addr + 2 * BEAT, desc.a_addr + 3 * BEAT
+                rules.append(env.memory.fail_reads(low, high, response, whole, count=None))
+                env.forbid(desc.l_addr, desc.l_addr + km.l_bytes(n), f"L of read-error tag 0x{desc.user_tag:04x}")
+                descs.insert(position, (desc, {"read_error": True}))
+        batches.append(drive(clients[c], descs))
+
+    async def body():
+        env.check(all(await together(*batches)), "batch stalled")
+        for rule in rules:
+            env.check(len(rule["hits"]) >= 1, f"read error at 0x{rule['start']:08x} never injected")
+        failed = [job.desc.user_tag for client in clients for job, seen in client.results
+                  if km.decode_record(seen)["status"] == km.READ_ERR]
+        env.check(sorted(failed) == [0x2185, 0x218A], f"READ_ERR records {[hex(t) for t in failed]}")
+        await final_checks(env, clients, "read error")
+
+    await guarded(env, body(), 30000)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_write_error(dut):
+    env = await start(dut, 103)
+    rng = env.rng
+    clients = await make_clients(env)
+    env.restrict_traffic()
+    batches = []
+    rules = []
+    for c in CLIENTS:
+        allocator = st.window_allocator(c)
+        descs = st.spd_jobs(env, rng, allocator, rng.integers(1, 17, 16), 0x3000 + 0x100 * c)
+        if c in (0, 3):
+            n = 16 if c == 0 else 9
+            desc = st.spd_jobs(env, rng, allocator, [n], 0x3080 + c)[0]
+            if c == 0:
+                # the second reciprocal beat
+                low = desc.l_addr + km.recip_offset(n) + BEAT
+                response = DECERR
+            else:
+                low = desc.l_addr
+                response = SLVERR
+            rules.append(env.memory.fail_writes(low, low + BEAT, response, awid=0))
+            descs.insert(7, (desc, {"write_error": True}))
+        batches.append(drive(clients[c], descs))
+
+    async def body():
+        env.check(all(await together(*batches)), "batch stalled")
+        for rule in rules:
+            env.check(len(rule["hits"]) >= 1, f"write error at 0x{rule['start']:08x} never injected")
+        failed = [job.desc.user_tag for client in clients for job, seen in client.results
+                  if km.decode_record(seen)["status"] == km.WRITE_ERR]
+        env.check(sorted(failed) == [0x3080, 0x3083], f"WRITE_ERR records {[hex(t) for t in failed]}")
+        await final_checks(env, clients, "write error")
+
+    await guarded(env, body(), 30000)
+
+
+async def halt_and_recover(env, client, descs, clean, cause, expected_index, label):
+    """Run descs until the client halts, check the halted state, enable again and finish."""
+    c = client.index
+    for desc in descs:
+        client.post(desc)
+    await client.ring_doorbell()
+    await wait_status(env, c, HALTED)
+    fail_index = expected_index()
+    env.model.halt(c, cause, fail_index)
+    if await env.wait_drained(c):
+        env.model.became_drained(c)
+    head = await client.sync_head()
+    env.log.info(f"{label}: client {c} halted with FAIL_INDEX {fail_index}, drained at HEAD {head}, "
+                 f"{len(client.pending)} entries left")
+    check_untouched(env, client, label)
+    for offset in km.CLIENT_REGISTERS.values():
+        await env.read_reg(km.client_address(c, offset), label=f"{label} halted: ")
+    env.check_irq(f"{label} halted: ")
+    env.check(value_of(env.dut.irq) >> c & 1, f"{label}: irq_o[{c}] low after the halt")
+
+    # enable again, which must resume at HEAD
+    await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+    env.monitor.trace = []
+    await client.enable()
+    for offset in (km.STATUS, km.FAIL_INDEX, km.IRQ_STATUS):
+        await env.read_reg(km.client_address(c, offset), label=f"{label} enabled again: ")
+    ok = await client.collect(STALL)
+    ring_reads_below(env, env.monitor.trace, client, head)
+    env.monitor.trace = None
+    return fail_index, head, ok and await drive(client, clean)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_descriptor_error(dut):
+    env = await start(dut, 104)
+    rng = env.rng
+    clients = await make_clients(env, irq_enable=km.IRQ_ERROR)
+    env.restrict_traffic()
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    victim = clients[1]
+    entry = victim.ring.entry_address(12)
+    rule = env.memory.fail_reads(entry, entry + BEAT, SLVERR)
+
+    def first_failed():
+        env.check(len(rule["hits"]) == 1, f"descriptor read error injected {len(rule['hits'])} times")
+        return (rule["hits"][0] - victim.ring.base) // BEAT if rule["hits"] else 0
+
+    descs = st.spd_jobs(env, rng, allocators[1], rng.integers(4, 17, 24), 0x4100)
+    clean = st.spd_jobs(env, rng, allocators[1], rng.integers(1, 17, 14), 0x4180)
+    others = [drive(clients[c], st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 36), 0x4000 + 0x100 * c))
+              for c in (0, 2, 3)]
+
+    async def body():
+        results = await together(
+            halt_and_recover(env, victim, descs, clean, km.HALT_DESC_READ, first_failed, "descriptor error"),
+            *others,
+        )
+        fail_index, head, ok = results[0]
+        env.check(ok and all(results[1:]), "batch stalled")
+        env.check(head <= fail_index, f"HEAD {head} passed the failed entry {fail_index}")
+        await final_checks(env, clients, "descriptor error")
+
+    await guarded(env, body(), 40000)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_record_error(dut):
+    env = await start(dut, 105)
+    rng = env.rng
+    clients = await make_clients(env, sizes=(32, 32, 64, 32), irq_enable=km.IRQ_ERROR)
+    env.restrict_traffic()
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    victim = clients[2]
+    rules = {}
+    for index, response in ((6, SLVERR), (9, DECERR)):
+        address = victim.ring.entry_address(index)
+        rules[index] = env.memory.fail_writes(address, address + BEAT, response, awid=3, count=1)
+
+    descs = st.spd_jobs(env, rng, allocators[2], rng.integers(1, 17, 44), 0x5200)
+    clean = st.spd_jobs(env, rng, allocators[2], rng.integers(1, 17, 16), 0x5280)
+    others = [drive(clients[c], st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 32), 0x5000 + 0x100 * c))
+              for c in (0, 1, 3)]
+
+    async def body():
+        results = await together(
+            halt_and_recover(env, victim, descs, clean, km.HALT_RECORD_WRITE, lambda: 6, "record error"),
+            *others,
+        )
+        _, head, ok = results[0]
+        env.check(ok and all(results[1:]), "batch stalled")
+        env.check(head >= 7, f"HEAD {head} stopped before the failed record 6")
+        env.check(len(rules[9]["hits"]) == int(head > 9), f"record 9 failed {len(rules[9]['hits'])} times, HEAD {head}")
+        await final_checks(env, clients, "record error")
+
+    await guarded(env, body(), 40000)
+
+
+# disable and drain
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_drain_time(dut):
+    env = await start(dut, 106)
+    rng = env.rng
+    clients = await make_clients(env)
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    victim = clients[3]
+    await env.client_write(3, km.IRQ_ENABLE, km.IRQ_DRAINED)
+    env.monitor.trace = []
+    low, high = st.window(3)
+
+    def owned(kind, awid, address):
+        return awid == 4 or (address is not None and low <= address < high)
+
+    async def load(c):
+        return await drive(clients[c], st.spd_jobs(env, rng, allocators[c], [16] * 44, 0x6000 + 0x100 * c))
+
+    async def disable_and_drain():
+        for desc in st.spd_jobs(env, rng, allocators[3], rng.integers(8, 17, 28), 0x6300):
+            victim.post(desc)
+        await victim.ring_doorbell()
+        await victim.collect(STALL, keep=len(victim.pending) - 4)
+
+        # irq_o[3] carries DRAINED alone, which gives the exact drain cycle
+        await env.client_write(3, km.CTRL, 0)
+        disabled = cycle_now()
+        while not value_of(dut.irq) >> 3 & 1:
+            await RisingEdge(dut.clk)
+            if cycle_now() - disabled > 20000:
+                env.error("client 3 did not drain")
+                return False
+        drained = cycle_now()
+        env.model.became_drained(3)
+        total = drained - disabled
+        memory = covered(spans(env.monitor.trace, owned), disabled, drained)
+        env.log.info(f"drain: {total} cycles from the disable write to DRAINED, {memory} of them "
+                     f"waiting on memory, {total - memory} net")
+        env.check(total - memory <= 2048, f"drain took {total - memory} cycles net of memory time")
+        env.monitor.trace = None
+
+        await victim.sync_head()
+        check_untouched(env, victim, "drain")
+        for offset in km.CLIENT_REGISTERS.values():
+            await env.read_reg(km.client_address(3, offset), label="drained: ")
+        await env.client_write(3, km.IRQ_STATUS, km.IRQ_DRAINED | km.IRQ_DONE)
+        await victim.enable()
+        return await victim.collect(STALL)
+
+    async def body():
+        results = await together(load(0), load(1), load(2), disable_and_drain())
+        env.check(all(results), "batch stalled")
+        await final_checks(env, clients, "drain time")
+
+    await guarded(env, body(), 60000)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_weight_change(dut):
+    env = await start(dut, 107)
+    rng = env.rng
+    clients = await make_clients(env, weights=(4, 2, 1, 1))
+    env.restrict_traffic()
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    batches = [drive(clients[c], st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 28), 0x7000 + 0x100 * c))
+               for c in CLIENTS]
+
+    async def reweigh():
+        for weights in ((1, 15, 3, 7), (8, 1, 1, 2), (15, 15, 15, 15), (1, 1, 1, 1)):
+            await ClockCycles(dut.clk, 300)
+            for c, weight in zip(CLIENTS, weights):
+                await env.client_write(c, km.WEIGHT, weight, privileged=True)
+                await env.client_write(c, km.WEIGHT, 16 - weight)
+                await env.client_write(c, km.WEIGHT, 0, privileged=True)
+                await env.client_read(c, km.WEIGHT)
+        return True
+
+    async def body():
+        env.check(all(await together(reweigh(), *batches)), "batch stalled")
+        await final_checks(env, clients, "weight change")
+
+    await guarded(env, body(), 30000)
+
+
+# ordering
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_response_order(dut):
+    env = await start(dut, 108)
+    rng = env.rng
+    env.memory.b_jitter = 200
+    clients = await make_clients(env, sizes=(16, 24, 32, 12))
+    env.restrict_traffic()
+    env.monitor.trace = []
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    batches = []
+    for c in CLIENTS:
+        clients[c].poll_cycles = 4
+        # data writes share one id, so the jitter slows them to about 300 cycles
+        # and a long job can hold back its client's records past the usual budget
+        jobs = st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 30), 0x8000 + 0x100 * c)
+        batches.append(drive(clients[c], jobs, budget=8000))
+
+    async def body():
+        env.check(all(await together(*batches)), "batch stalled")
+
+        # count responses that overtook an older write of another id
+        overtaken = 0
+        pending = deque()
+        for event in env.monitor.trace:
+            if event[1] == "aw":
+                pending.append(event[2])
+            elif event[1] == "b" and event[2] in pending:
+                index = pending.index(event[2])
+                overtaken += int(index > 0)
+                del pending[index]
+        records = sum(1 for event in env.monitor.trace if event[1] == "b" and event[2] > 0)
+        env.log.info(f"{overtaken} write responses overtook an older write, {records} records")
+        env.check(overtaken * 2 > records, f"only {overtaken} write responses returned out of order")
+        env.monitor.trace = None
+        await final_checks(env, clients, "response order")
+
+    await guarded(env, body(), 40000)
+
+
+# reset
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_reset_busy(dut):
+    env = await start(dut, 109)
+    rng = env.rng
+    clients = await make_clients(env)
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+
+    async def body():
+        for c in CLIENTS:
+            for desc in st.spd_jobs(env, rng, allocators[c], rng.integers(4, 17, 20), 0x9000 + 0x100 * c):
+                clients[c].post(desc)
+            await clients[c].ring_doorbell()
+        await clients[0].collect(STALL, keep=len(clients[0].pending) - 3)
+
+        # bytes the interrupted jobs may have touched
+        allowed = np.zeros(MEM_SIZE, dtype=bool)
+        for client in clients:
+            allowed[client.ring.base - MEM_BASE : client.ring.base - MEM_BASE + BEAT * client.ring.size] = True
+            for _, _, _, job in client.pending:
+                offset = job.desc.l_addr - MEM_BASE
+                allowed[offset : offset + km.l_bytes(job.desc.order)] = True
+        busy = sum(len(client.pending) for client in clients)
+
+        window = st.window(2)[0] + 0x20
+        await env.reset_in_traffic(
+            lambda: env.regs.start_write(km.client_address(2, km.WIN_BASE), window, privileged=True)
+        )
+        for edge in range(2):
+            await RisingEdge(dut.clk)
+            for name in ("s_apb_pready", "m_axi_awvalid", "m_axi_arvalid", "m_axi_wvalid",
+                         "m_axi_bready", "m_axi_rready"):
+                env.check(value_of(getattr(dut, name)) == 0, f"{name} high on edge {edge + 1} after reset")
+            env.check(value_of(dut.irq) == 0, f"irq high on edge {edge + 1} after reset")
+        error, _ = await env.regs.finish()
+        env.check(not error, "first write after reset refused")
+        env.check(not env.model.write(km.client_address(2, km.WIN_BASE), window, privileged=True),
+                  "model refused the first write")
+        await ClockCycles(dut.clk, 2)
+        await read_all(env, "after reset: ")
+        env.log.info(f"reset with {busy} jobs outstanding")
+
+        seen = np.frombuffer(bytes(env.memory.data), dtype=np.uint8)
+        expected = np.frombuffer(bytes(env.expected), dtype=np.uint8)
+        changed = np.nonzero((seen != expected) & ~allowed)[0]
+        env.check(len(changed) == 0, f"reset: {len(changed)} bytes changed outside live jobs, first at "
+                  f"{[hex(MEM_BASE + int(o)) for o in changed[:4]]}")
+        env.accept_memory()
+        env.job_ranges.clear()
+
+        # clean batch on all four clients
+        fresh = await make_clients(env, weights=(2, 1, 3, 1))
+        env.restrict_traffic()
+        batches = [drive(fresh[c], st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 16), 0x9800 + 0x100 * c))
+                   for c in CLIENTS]
+        env.check(all(await together(*batches)), "batch after reset stalled")
+        await final_checks(env, fresh, "after reset")
+
+    await guarded(env, body(), 30000)
+
+
+# job tags
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_job_tags(dut):
+    env = await start(dut, 110)
+    rng = env.rng
+    clients = await make_clients(env, sizes=(64, 64, 8, 8), weights=(4, 4, 1, 1))
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    safety = clients[3]
+    low_limit = safety.ring.entry_address(safety.ring.size)
+    env.monitor.trace = []
+    starts = {}
+
+    def first_event(kind, key, after):
+        for event in env.monitor.trace:
+            if event[0] >= after and event[1] == kind and key(event):
+                return event[0]
+        return None
+
+    async def safety_job(tag):
+        desc = st.spd_jobs(env, rng, allocators[3], [16], tag)[0]
+        safety.post(desc)
+        entry = safety.ring.entry_address(safety.pending[-1][0])
+        await safety.ring_doorbell()
+        posted = cycle_now()
+        await safety.collect(STALL)
+        read = first_event("ar", lambda e: e[3] == desc.a_addr, posted)
+        done = first_event("b", lambda e: e[2] == 4 and e[3] == entry, posted)
+        if read is None or done is None:
+            env.error(f"safety job 0x{tag:04x}: A read at {read}, record response at {done}")
+            return None, None, posted, None
+        return read - posted, done - posted, posted, done
+
+    async def body():
+        dispatch_idle, idle, _, _ = await safety_job(0xA000)
+
+        # backlog behind a held long job
+        long_jobs = {}
+        for c in (0, 1):
+            descs = st.spd_jobs(env, rng, allocators[c], [16] + [1] * 56, 0xA100 + 0x100 * c)
+            long_jobs[c] = descs[0]
+            env.memory.delay_reads(descs[0].a_addr, descs[0].a_addr + km.a_bytes(16), 3000)
+            for desc in descs:
+                clients[c].post(desc)
+            starts[c] = {desc.a_addr for desc in descs}
+            await clients[c].ring_doorbell()
+        await ClockCycles(dut.clk, 1000)
+        dispatch_busy, busy, posted, done = await safety_job(0xA001)
+
+        held = {}
+        for c in (0, 1):
+            record = first_event("aw", lambda e, c=c: e[2] == 1 + c, 0)
+            env.check(done is not None and (record is None or done < record),
+                      f"safety record at cycle {done}, client {c} first record at {record}")
+            held[c] = sum(1 for e in env.monitor.trace if e[1] == "ar" and e[3] in starts[c]
+                          and (record is None or e[0] < record))
+        arrivals = [first_event("r", lambda e, a=desc.a_addr: e[3] == a, 0) for desc in long_jobs.values()]
+        arrival = min(a for a in arrivals if a is not None) - posted if any(arrivals) else None
+        fetch = first_event("r", lambda e: e[3] is not None and safety.ring.base <= e[3] < low_limit, posted)
+        overtaken = sum(1 for e in env.monitor.trace if e[1] == "ar" and posted <= e[0] < posted + dispatch_busy
+                        and (e[3] in starts[0] or e[3] in starts[1]))
+        env.log.info(f"after the safety doorbell: descriptor fetched at {fetch - posted if fetch else None}, "
+                     f"long jobs' A data at {arrival}, {overtaken} jobs of clients 0 and 1 dispatched "
+                     f"before the safety job")
+        env.log.info(f"safety client: dispatch {dispatch_idle} cycles idle, {dispatch_busy} behind the backlog; "
+                     f"record {idle} cycles idle, {busy} behind the backlog ({busy / idle:.2f} times)")
+        env.log.info(f"jobs dispatched behind the long job: client 0 {held[0]}, client 1 {held[1]}")
+        env.check(held[0] + held[1] >= 40, f"backlog held only {held[0] + held[1]} tags")
+
+        # counting from A read to record write can only undercount the tags
+        # held, and with clients 2 and 3 idle at the doorbell four must be free
+        in_use = {c: 0 for c in (0, 1)}
+        peak = dict(in_use)
+        at_doorbell = None
+        owner = {a: c for c in starts for a in starts[c]}
+        for event in env.monitor.trace:
+            if at_doorbell is None and event[0] >= posted:
+                at_doorbell = dict(in_use)
+            if event[1] == "ar" and event[3] in owner:
+                in_use[owner[event[3]]] += 1
+            elif event[1] == "aw" and event[2] in (1, 2):
+                in_use[event[2] - 1] -= 1
+            for c in in_use:
+                peak[c] = max(peak[c], in_use[c])
+        env.log.info(f"tags seen: peak {peak}, at the safety doorbell {at_doorbell}")
+        env.check(max(peak.values()) <= 40, f"peak tags per client {peak}")
+        env.check(sum(at_doorbell.values()) <= 44,
+                  f"clients 0 and 1 held {sum(at_doorbell.values())} tags with two idle clients")
+
+        env.monitor.trace = None
+        ok = await together(clients[0].collect(STALL), clients[1].collect(STALL))
+        env.check(all(ok), "backlog stalled")
+        await final_checks(env, clients, "job tags")
+
+    await guarded(env, body(), 40000)
+
+
+# register access
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_register_access(dut):
+    env = await start(dut, 111)
+    rng = env.rng
+    clients = await make_clients(env, sizes=(16, 16, 16, 16))
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+
+    async def refused_while_busy(c, label):
+        client = clients[c]
+        base, limit = st.window(c)
+        for privileged in (False, True):
+            await env.client_write(c, km.RING_BASE, client.ring.base, privileged=privileged)
+            await env.client_write(c, km.RING_SIZE, 8, privileged=privileged)
+            await env.client_write(c, km.WIN_BASE, base, privileged=privileged)
+            await env.client_write(c, km.WIN_LIMIT, limit - 0x1000, privileged=privileged)
+        await env.client_write(c, km.CTRL, 1)
+        await env.client_write(c, km.TAIL, client.tail)
+        await env.client_write(c, km.TAIL, client.ring.size)
+        for offset in km.CLIENT_REGISTERS.values():
+            await env.read_reg(km.client_address(c, offset), label=label)
+
+    async def body():
+        for c in CLIENTS:
+            client = clients[c]
+            base, limit = st.window(c)
+
+            # enabled with a job held in memory
+            descs = st.spd_jobs(env, rng, allocators[c], [16, 3, 5], 0xB000 + 0x100 * c)
+            env.memory.delay_reads(descs[0].a_addr, descs[0].a_addr + BEAT, 1200)
+            for desc in descs:
+                client.post(desc)
+            await client.ring_doorbell()
+            await ClockCycles(dut.clk, 150)
+            await refused_while_busy(c, f"client {c} enabled: ")
+            await env.client_write(c, km.WEIGHT, 5)
+            await env.client_write(c, km.WEIGHT, 5, privileged=True)
+            await env.client_write(c, km.WEIGHT, 15, privileged=True)
+
+            # disabled but not drained
+            await env.client_write(c, km.CTRL, 0)
+            status = await env.client_read(c, km.STATUS)
+            env.check(status == 0, f"client {c}: STATUS 0x{status:x} right after the disable")
+            await refused_while_busy(c, f"client {c} draining: ")
+
+            # drained
+            if await env.wait_drained(c):
+                env.model.became_drained(c)
+            await client.sync_head()
+            env.check(not client.pending, f"client {c}: {len(client.pending)} jobs not run before the drain")
+            await env.client_write(c, km.WIN_LIMIT, limit - 0x1000)
+            await env.client_write(c, km.WIN_BASE, base + 0x20)
+            await env.client_write(c, km.WIN_LIMIT, limit - 0x1000, privileged=True)
+            await env.client_write(c, km.WIN_BASE, base + 0x20, privileged=True)
+            await env.client_write(c, km.CTRL, 1)
+            await env.client_write(c, km.WIN_BASE, base, privileged=True)
+            await env.client_write(c, km.RING_BASE, client.ring.base)
+            await client.resize(8)
+            client.win_limit = limit - 0x1000
+            env.windows[c] = (base, client.win_limit)
+            await env.client_write(c, km.TAIL, 9)
+            await env.client_write(c, km.WEIGHT, 1, privileged=True)
+            await read_all(env, f"client {c} drained: ")
+
+            # enable again on the new ring and window
+            await client.enable()
+            descs = st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 10), 0xB080 + 0x100 * c)
+            env.check(await drive(client, descs), f"client {c}: batch stalled")
+        await final_checks(env, clients, "register access")
+
+    await guarded(env, body(), 40000)
