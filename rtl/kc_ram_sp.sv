@@ -1,8 +1,8 @@
 `include "kc_assert.svh"
 
 module kc_ram_sp #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 256,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 256,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
@@ -14,21 +14,39 @@ module kc_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
-  // behavioural model with one cycle read latency; a macro replaces it in layout
-  logic [Width-1:0] mem_q[Depth];
-  logic [Width-1:0] rdata_q;
+`ifdef KC_RAM_MACROS
+  localparam bit UseMacro = Depth == 64 && Width == 256;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem_q[addr_i];
+  if (UseMacro) begin : g_macro
+    // rd_out also changes on a write, which is harmless because data is only
+    // taken in the cycle after a read
+    fakeram7_64x256 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else begin : g_model
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
       end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
   `KC_ASSERT_KNOWN(ram_req_known_a, req_i)
   `KC_ASSERT(ram_addr_known_a, req_i |-> !$isunknown(addr_i))

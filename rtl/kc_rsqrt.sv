@@ -61,6 +61,11 @@ module kc_rsqrt
   localparam logic [RecipW-1:0] RecipMax = '1;
   localparam logic [SqrtW-1:0] RootMax = '1;
 
+  // the two widest products are split on the 16-bit half of one operand and summed a stage later
+  localparam int unsigned SplitW = 16;
+  localparam int unsigned Part1W = MantW + SplitW;
+  localparam int unsigned Part3W = Y1W + SplitW;
+
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [IdxW-1:0]  col;
@@ -72,22 +77,30 @@ module kc_rsqrt
 
   logic [PairW-1:0] pair;
   logic [AccW-1:0] pivot_q;
-  logic [PairW-1:0] pair_q, pair_norm_q;
+  logic [PairW-1:0] pair_q;
   logic [NormW-1:0] norm;
-  logic [NormW-1:0] norm_q;
   logic [NormW:0] rounded;
   logic round_overflow;
   logic [MantW-1:0] mant;
   logic signed [HalfExpW-1:0] half_exp;
   logic [MantW-1:0]
-      mant_q, mant_seed_q, mant_err0_q, mant_y1_q, mant_y1sq_q, mant_err1_q, mant_y2_q;
-  logic signed [HalfExpW-1:0] half_exp_q[NumStages-2:2];
+      mant_seed_q,
+      mant_err0_q,
+      mant_y1_q,
+      mant_y1sq_q,
+      mant_part1_q,
+      mant_err1_q,
+      mant_part3_q,
+      mant_y2_q;
+  logic signed [HalfExpW-1:0] half_exp_q[NumStages-2:1];
   logic [SeedW-1:0] seed, seed_q, seed_err0_q;
   logic [SquareW-1:0] square, square_q;
   logic [Err0W-1:0] err0_q;
-  logic [Y1W-1:0] y1_q, y1_sq_q, y1_err1_q;
+  logic [Y1W-1:0] y1_q, y1_sq_q, y1_part1_q, y1_err1_q;
   logic [Y1SqW-1:0] y1_sq_half_q;
+  logic [Part1W-1:0] part1_hi_q, part1_lo_q;
   logic [Err1W-1:0] err1_q;
+  logic [Part3W-1:0] part3_hi_q, part3_lo_q;
   logic [Y2W-1:0] y2_q;
   logic [RecipFullW-1:0] recip_full;
   logic [RecipW-1:0] recip_q, recip_out_q;
@@ -141,39 +154,25 @@ module kc_rsqrt
   // rounding bit below the mantissa
   assign norm = NormW'({pivot_q, (MantW - 1)'(0)} >> {pair_q, 1'b0});
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      norm_q <= norm;
-      pair_norm_q <= pair_q;
-    end
-  end
-
   // mantissa rounding
-  assign rounded = {1'b0, norm_q} + (NormW + 1)'(1);
+  assign rounded = {1'b0, norm} + (NormW + 1)'(1);
   assign round_overflow = rounded[NormW];
   assign mant = round_overflow ? MantMin : rounded[NormW-1:1];
-  assign half_exp = HalfExpW'(pair_norm_q) - HalfExpW'(HalfExpBias) + HalfExpW'(round_overflow);
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      mant_q <= mant;
-      half_exp_q[2] <= half_exp;
-    end
-  end
+  assign half_exp = HalfExpW'(pair_q) - HalfExpW'(HalfExpBias) + HalfExpW'(round_overflow);
 
   // seed lookup
   kc_rsqrt_table u_table (
-      .index_i (mant_q[MantW-1:IndexShift]),
+      .index_i (mant[MantW-1:IndexShift]),
       .seed_o  (seed),
       .square_o(square)
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      mant_seed_q <= mant_q;
+    if (valid_q[0]) begin
+      mant_seed_q <= mant;
       seed_q <= seed;
       square_q <= square;
-      half_exp_q[3] <= half_exp_q[2];
+      half_exp_q[1] <= half_exp;
     end
   end
 
@@ -181,11 +180,11 @@ module kc_rsqrt
   assign prod0 = Step0Bias - Prod0W'(mant_seed_q) * Prod0W'(square_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid_q[1]) begin
       mant_err0_q <= mant_seed_q;
       seed_err0_q <= seed_q;
       err0_q <= prod0[ProdShift+:Err0W];
-      half_exp_q[4] <= half_exp_q[3];
+      half_exp_q[2] <= half_exp_q[1];
     end
   end
 
@@ -193,10 +192,10 @@ module kc_rsqrt
   assign prod2 = Prod2W'(seed_err0_q) * Prod2W'(err0_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (valid_q[2]) begin
       mant_y1_q <= mant_err0_q;
       y1_q <= prod2[Y1Shift+:Y1W];
-      half_exp_q[5] <= half_exp_q[4];
+      half_exp_q[3] <= half_exp_q[2];
     end
   end
 
@@ -204,32 +203,53 @@ module kc_rsqrt
   assign y1_square = (2 * Y1W)'(y1_q) * (2 * Y1W)'(y1_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
+    if (valid_q[3]) begin
       mant_y1sq_q <= mant_y1_q;
       y1_sq_q <= y1_q;
       y1_sq_half_q <= y1_square[Y1SqShift+:Y1SqW];
+      half_exp_q[4] <= half_exp_q[3];
+    end
+  end
+
+  // second newton error term, partial products
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4]) begin
+      mant_part1_q <= mant_y1sq_q;
+      y1_part1_q <= y1_sq_q;
+      part1_hi_q <= Part1W'(mant_y1sq_q) * Part1W'(y1_sq_half_q[Y1SqW-1:SplitW]);
+      part1_lo_q <= Part1W'(mant_y1sq_q) * Part1W'(y1_sq_half_q[SplitW-1:0]);
+      half_exp_q[5] <= half_exp_q[4];
+    end
+  end
+
+  // second newton error term, sum
+  assign prod1 = Step1Bias - (Prod1W'(part1_hi_q) << SplitW) - Prod1W'(part1_lo_q);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[5]) begin
+      mant_err1_q <= mant_part1_q;
+      y1_err1_q <= y1_part1_q;
+      err1_q <= prod1[ProdShift+:Err1W];
       half_exp_q[6] <= half_exp_q[5];
     end
   end
 
-  // second newton error term
-  assign prod1 = Step1Bias - Prod1W'(mant_y1sq_q) * Prod1W'(y1_sq_half_q);
-
+  // second estimate, partial products
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      mant_err1_q <= mant_y1sq_q;
-      y1_err1_q <= y1_sq_q;
-      err1_q <= prod1[ProdShift+:Err1W];
+      mant_part3_q <= mant_err1_q;
+      part3_hi_q <= Part3W'(y1_err1_q) * Part3W'(err1_q[Err1W-1:SplitW]);
+      part3_lo_q <= Part3W'(y1_err1_q) * Part3W'(err1_q[SplitW-1:0]);
       half_exp_q[7] <= half_exp_q[6];
     end
   end
 
-  // second estimate
-  assign prod3 = Prod3W'(y1_err1_q) * Prod3W'(err1_q);
+  // second estimate, sum
+  assign prod3 = (Prod3W'(part3_hi_q) << SplitW) + Prod3W'(part3_lo_q);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      mant_y2_q <= mant_err1_q;
+      mant_y2_q <= mant_part3_q;
       y2_q <= prod3[Y2Shift+:Y2W];
       half_exp_q[8] <= half_exp_q[7];
     end
@@ -272,9 +292,9 @@ module kc_rsqrt
   `KC_ASSERT_KNOWN(rsqrt_out_valid_known_a, out_valid_o)
   `KC_ASSERT(rsqrt_in_known_a, in_valid_i |-> !$isunknown(in_i))
   `KC_ASSERT(rsqrt_in_positive_a, in_valid_i |-> in_i.value != '0 && !in_i.value[AccW-1])
-  `KC_ASSERT(rsqrt_mant_range_a, valid_q[2] |-> mant_q >= MantMin)
+  `KC_ASSERT(rsqrt_mant_range_a, valid_q[1] |-> mant_seed_q >= MantMin)
   `KC_ASSERT(rsqrt_out_known_a, out_valid_o |-> !$isunknown(out_o))
-  `KC_COVER(rsqrt_round_overflow_c, valid_q[1] && round_overflow)
+  `KC_COVER(rsqrt_round_overflow_c, valid_q[0] && round_overflow)
   `KC_COVER(rsqrt_recip_limit_c, valid_q[8] && recip_full > RecipFullW'(RecipMax))
   `KC_COVER(rsqrt_back_to_back_c, in_valid_i && valid_q[0])
 
