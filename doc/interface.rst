@@ -359,15 +359,17 @@ A descriptor is eight little-endian 32-bit words. Words 5 to 7 are ignored.
 The other bits of word 0 and the upper half of word 1 are ignored.
 
 A descriptor is invalid, and completes with ``BAD_DESC`` without any AXI
-request, when any of the following holds: ``OPCODE`` is not 0 (this release
-does not implement the solve opcode, see the last section), ``ORDER`` is 0 or
-above 16, ``AFRAC`` is odd or above 14, or ``A_ADDR`` or ``L_ADDR`` is not a
-multiple of 32.
+request, when any of the following holds: ``OPCODE`` is above 1, ``ORDER`` is
+0 or above 16, ``AFRAC`` is odd or above 14, or ``A_ADDR`` or ``L_ADDR`` is not
+a multiple of 32. With ``OPCODE`` 1 it is also invalid when ``NRHS`` is 0 or
+above 4 or ``B_ADDR`` is not a multiple of 32. ``BFRAC`` may take any value
+from 0 to 15. ``NRHS``, ``BFRAC`` and ``B_ADDR`` are ignored with ``OPCODE`` 0.
 
 A valid descriptor completes with ``WINDOW_ERR`` without any AXI request when
 one of its ranges is not inside the client's window. The A range is ``A_ADDR``
 to ``A_ADDR + n(n+1)``, and the L range is ``L_ADDR`` to ``L_ADDR + R + 4n``,
-where ``R`` is ``n(n+1)`` rounded up to a multiple of 32. A range ``[a, b)``
+where ``R`` is ``n(n+1)`` rounded up to a multiple of 32. With ``OPCODE`` 1
+the B range ``B_ADDR`` to ``B_ADDR + 32 * NRHS`` is checked as well. A range ``[a, b)``
 is inside the window when ``a >= WIN_BASE`` and ``b <= WIN_LIMIT``, computed
 without overflow.
 
@@ -408,11 +410,16 @@ entry, all strobes set. Words 2 to 7 are written as zero.
      - [15:0]
      - ``USER_TAG``
      - Copied from the descriptor
+   * - 1
+     - [23:16]
+     - ``XFRAC``
+     - Fraction bits of the returned x of a solve, signed, ``BFRAC + 2s - f - 12``
 
-All other bits are zero. ``SAT`` and ``LFRAC`` are zero for ``READ_ERR``,
-``WINDOW_ERR`` and ``BAD_DESC``. ``SAT`` is set when any internal element of
-L, as defined under numerics, was clipped by a saturation, or when any element
-written to memory was clipped to INT16.
+All other bits are zero. ``SAT``, ``LFRAC`` and ``XFRAC`` are zero for
+``READ_ERR``, ``WINDOW_ERR`` and ``BAD_DESC``, and ``XFRAC`` is zero for
+``OPCODE`` 0. ``SAT`` is set when any internal element of
+L or of a solve, as defined under numerics, was clipped by a saturation, or
+when any element written to memory was clipped to INT16.
 
 When a job fails for more than one reason, the status is the first that
 applies in this order: ``BAD_DESC``, ``WINDOW_ERR``, ``READ_ERR``,
@@ -560,10 +567,10 @@ Errors
 
    * - Event
      - Outcome
-   * - ``RRESP`` SLVERR or DECERR on a read of A
+   * - ``RRESP`` SLVERR or DECERR on a read of A or of the right-hand sides
      - The job completes with ``READ_ERR``. Its remaining beats are accepted
        and dropped. Nothing else is affected.
-   * - ``BRESP`` SLVERR or DECERR on a write of L or a reciprocal
+   * - ``BRESP`` SLVERR or DECERR on a write of L, a reciprocal or a solution
      - The job completes with ``WRITE_ERR``. Its other writes are still made.
    * - ``RRESP`` SLVERR or DECERR on a descriptor read
      - The client halts with ``HALT_CAUSE`` 1 and ``FAIL_INDEX`` set to the
@@ -631,10 +638,105 @@ Requests that meet
      - The order between them is free. Software must not overlap the outputs of
        jobs in flight.
 
-Not built in this release
--------------------------
+Factor and solve
+----------------
 
-The solve opcode (1), which would solve ``L L^T x = b`` for up to four
-right-hand sides after the factorization, is not built. A descriptor with
-opcode 1 completes with ``BAD_DESC``. The descriptor fields ``NRHS``,
-``BFRAC`` and ``B_ADDR`` are reserved for it.
+A descriptor with ``OPCODE`` 1 factors A exactly as with ``OPCODE`` 0 and
+then solves ``A x = b`` for ``NRHS`` right-hand sides on the same slot, first
+``L y = b`` by forward substitution and then ``L^T x = y`` by back
+substitution. L and the reciprocals are written as for ``OPCODE`` 0, and every
+solution x is written over its own right-hand side b.
+
+Right-hand sides in memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Right-hand side k, from 0 to ``NRHS - 1``, is one 32-byte beat at ``B_ADDR +
+32k``. Its element i, for i from 0 to n-1, is the INT16 at ``B_ADDR + 32k +
+2i``, little endian, with ``BFRAC`` fraction bits, so the real value is ``b /
+2^BFRAC``. The block reads the ``NRHS`` beats in bursts that never cross a
+256-byte boundary and ignores the bytes past element n-1.
+
+Solution k is written as a single-beat write to ``B_ADDR + 32k`` whose strobes
+cover bytes 0 to 2n-1 of the beat, so the rest of the beat is left unchanged.
+Element i is the INT16 x_ki with ``XFRAC`` fraction bits. The writes use
+``AWID`` 0 like those of L, and the record is issued only after all of them
+have had their responses.
+
+Numerics of the solve
+~~~~~~~~~~~~~~~~~~~~~
+
+The notation is that of the factorization. For column i, ``q_i = h_i + 4`` and
+the row scale of a 48-bit value r is
+
+* ``w = sat_24(r >> q_i)`` when ``q_i >= 0`` and ``sat_24(r << -q_i)`` otherwise,
+* ``scale_i(r) = sat_20((w * RCP_i + 2^20) >> 21)``,
+
+which is the operation that gives ``L'_ij`` from ``r_ij`` with the reciprocal
+of column i. For every right-hand side k the block computes 20-bit values
+y'_ki and x'_ki as follows. Sums are exact.
+
+* Forward, for i from 0 to n-1: ``y'_ki = scale_i(sat_48((b_ki << 15) -
+  sum_{m<i} L'_im y'_km))``.
+* Back, for i from n-1 down to 0: ``x'_ki = scale_i(sat_48((y'_ki << 15) -
+  sum_{m>i} L'_mi x'_km))``.
+* The returned element is ``x_ki = sat_16((x'_ki + 8) >> 4)``.
+
+The alignment by 15 bits does not depend on s, f or ``BFRAC``. Internally
+y' has ``BFRAC + s - f/2 - 4`` fraction bits and x' has ``BFRAC + 2s - f - 8``,
+so the returned x has ``XFRAC = BFRAC + 2s - f - 12`` fraction bits. ``XFRAC``
+lies from -24 to 19 and is reported in word 1 of the record.
+
+The format leaves 8 bits of headroom for y' and 12 bits for x' relative to
+the scaled system ``Â = A * 2^(f - 2s)``, ``b̂ = b * 2^-15``, whose largest
+diagonal element lies from 1/4 to 1. No clip occurs when ``||Â^-1||_2
+||b̂||_2 < 2^12`` and ``||L̂^-1||_2 ||b̂||_2 < 2^8``, where ``L̂`` is the
+factor of Â. A system with condition number 1,000 and full-scale b can
+exceed the first limit, and its clipped elements are flagged by ``SAT``.
+
+Saturation
+~~~~~~~~~~
+
+``SAT`` is also set when ``sat_24`` or ``sat_20`` clipped a w or a value of
+y' or x', or when ``sat_16`` clipped a returned x_ki. Clipping by ``sat_48``
+cannot occur in the solve.
+
+Failures
+~~~~~~~~
+
+A job whose factorization ends ``NOT_PD`` writes the rows of L as for
+``OPCODE`` 0 and nothing else, so the right-hand sides are left unchanged.
+A read error on A or on the right-hand sides ends the job with ``READ_ERR``
+and nothing but the record is written. A write error on any data write,
+solutions included, ends the job with ``WRITE_ERR``.
+
+Accuracy against a floating-point solve
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following bound holds for every job that ends ``DONE`` with ``SAT``
+clear. Let L_r be the returned L as real numbers (``L * 2^-LFRAC``), b_r the
+real right-hand side and ``ỹ = L_r^-1 b_r``, ``x̃ = L_r^-T ỹ`` the exact
+solves on the returned factor. Define
+
+* ``u = 2^-(LFRAC + 1)``, half a unit of the returned L,
+* the lower triangular matrix E with ``E_im = u`` for m < i and ``E_ii = u +
+  2^-14 L_r,ii``, which covers the four extra bits of L' and the difference
+  between ``RCP_i`` and the returned diagonal,
+* ``D = diag(L_r)``, and the step errors ``e_y = (5/8) 2^-(BFRAC + s - f/2 -
+  4)`` and ``e_x = (5/8) 2^-(XFRAC + 4)``, which are the rounding of the scale
+  plus the truncation of w,
+* ``g_y = |L_r^-1| (E |ỹ| + D e_y)`` and ``g_x = |L_r^-T| (g_y + E^T |x̃| + D
+  e_x)``, with absolute values taken element by element.
+
+Then every returned element satisfies ``|x_ki - 2^XFRAC x̃_ki| <= 2^XFRAC
+g_x,i + 1``. The bound is first order in the errors, and the last unit
+covers the returned rounding, the second-order terms and the rounding of a
+float64 reference.
+
+Timing
+~~~~~~
+
+The solve starts when the last column of L has been written. It adds 2n
+steps, each a single issue that reads the slot once and computes one 16-lane
+dot product per right-hand side, and ``NRHS`` reads of the slot for the
+solution beats. The scheduler charges a solve job ``3n - 1`` issues against
+the client's deficit, ``n - 1`` for the factorization and 2n for the solve.
