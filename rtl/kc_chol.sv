@@ -122,6 +122,10 @@ module kc_chol
   logic recip_rd_valid;
   logic [SlotW-1:0] recip_rd_slot;
   kc_recip_t [MaxOrder-1:0] recip_rd;
+  logic step_rd_valid;
+  logic [SlotW-1:0] step_rd_slot;
+  logic [IdxW-1:0] step_rd_idx;
+  kc_recip_t step_rd;
 
   // writeback and completion
   logic wb_valid;
@@ -295,7 +299,11 @@ module kc_chol
       .recip_wr_i      (recip_wr),
       .recip_rd_valid_i(recip_rd_valid),
       .recip_rd_slot_i (recip_rd_slot),
-      .recip_rd_o      (recip_rd)
+      .recip_rd_o      (recip_rd),
+      .step_rd_valid_i (step_rd_valid),
+      .step_rd_slot_i  (step_rd_slot),
+      .step_rd_idx_i   (step_rd_idx),
+      .step_rd_o       (step_rd)
   );
 
   // sequencer
@@ -328,6 +336,10 @@ module kc_chol
       .recip_rd_valid_o  (recip_rd_valid),
       .recip_rd_slot_o   (recip_rd_slot),
       .recip_rd_i        (recip_rd),
+      .step_rd_valid_o   (step_rd_valid),
+      .step_rd_slot_o    (step_rd_slot),
+      .step_rd_idx_o     (step_rd_idx),
+      .step_rd_i         (step_rd),
       .wb_valid_o        (wb_valid),
       .wb_o              (wb),
       .wb_ready_i        (wb_ready),

@@ -44,7 +44,9 @@ module kc_dma_rd
   localparam int unsigned BoundaryW = $clog2(BurstBoundary);
   localparam int unsigned BoundaryBeatW = BoundaryW - BeatOffsetW;
   localparam int unsigned WinBytesW = 11;
-  localparam int unsigned BurstCountW = 2;
+  localparam int unsigned LoadBursts = 4;
+  localparam int unsigned BurstIdxW = $clog2(LoadBursts);
+  localparam int unsigned BurstCountW = $clog2(LoadBursts + 1);
   localparam int unsigned LoadQueueDepth = 2;
   localparam int unsigned DescCtx = 0;
 
@@ -52,13 +54,17 @@ module kc_dma_rd
   typedef logic [RdCtxW-1:0] ctx_t;
 
   typedef struct packed {
-    logic [FrameW-1:0]  frame;
-    logic [ClientW-1:0] client;
-    logic [AddrW-1:0]   first_addr;
-    logic [AddrW-1:0]   second_addr;
-    burst_len_t         first_len;
-    burst_len_t         second_len;
-    logic               two_bursts;
+    logic [AddrW-1:0]      addr;
+    burst_len_t            len;
+    logic [FrameBeatW-1:0] start;
+  } piece_t;
+
+  // A in one or two bursts, then the right-hand sides of a solve in one or two
+  typedef struct packed {
+    logic [FrameW-1:0]       frame;
+    logic [ClientW-1:0]      client;
+    piece_t [LoadBursts-1:0] pieces;
+    logic [BurstIdxW-1:0]    last;
   } load_entry_t;
 
   typedef struct packed {
@@ -212,6 +218,10 @@ module kc_dma_rd
   logic        [AxiLenW-1:0] load_beats;
   logic        [BurstLenW:0] load_room;
   logic                      load_two;
+  logic        [AxiLenW-1:0] rhs_beats;
+  logic        [BurstLenW:0] rhs_room;
+  logic                      rhs_two;
+  logic                      load_solve;
   load_entry_t               load_entry;
   logic                      load_accept;
   logic                      load_push_ready;
@@ -220,18 +230,47 @@ module kc_dma_rd
   assign load_room = (BurstLenW + 1)'(MaxBurst) -
       (BurstLenW + 1)'(load_req_i.a_addr[BoundaryW-1:BeatOffsetW]);
   assign load_two = load_beats > AxiLenW'(load_room);
+  assign load_solve = load_req_i.opcode == OpSolve;
+  assign rhs_beats = AxiLenW'(load_req_i.nrhs);
+  assign rhs_room = (BurstLenW + 1)'(MaxBurst) -
+      (BurstLenW + 1)'(load_req_i.b_addr[BoundaryW-1:BeatOffsetW]);
+  assign rhs_two = rhs_beats > AxiLenW'(rhs_room);
 
   always_comb begin
+    piece_t a_first, a_second, b_first, b_second;
+    logic [BurstCountW-1:0] count;
+
+    a_first.addr = load_req_i.a_addr;
+    a_first.len = load_two ? burst_len_t'(load_room - 1'b1) : burst_len_t'(load_beats - 1'b1);
+    a_first.start = '0;
+    a_second.addr = {load_req_i.a_addr[AddrW-1:BoundaryW] + (AddrW - BoundaryW)'(1), BoundaryW'(0)};
+    a_second.len = burst_len_t'(load_beats - AxiLenW'(load_room) - 1'b1);
+    a_second.start = FrameBeatW'(load_room);
+    b_first.addr = load_req_i.b_addr;
+    b_first.len = rhs_two ? burst_len_t'(rhs_room - 1'b1) : burst_len_t'(rhs_beats - 1'b1);
+    b_first.start = FrameBeatW'(RhsFrameBeat);
+    b_second.addr = {load_req_i.b_addr[AddrW-1:BoundaryW] + (AddrW - BoundaryW)'(1), BoundaryW'(0)};
+    b_second.len = burst_len_t'(rhs_beats - AxiLenW'(rhs_room) - 1'b1);
+    b_second.start = FrameBeatW'(RhsFrameBeat) + FrameBeatW'(rhs_room);
+
     load_entry.frame = load_req_i.frame;
     load_entry.client = load_req_i.client;
-    load_entry.first_addr = load_req_i.a_addr;
-    load_entry.second_addr = {
-      load_req_i.a_addr[AddrW-1:BoundaryW] + (AddrW - BoundaryW)'(1), BoundaryW'(0)
-    };
-    load_entry.first_len = load_two ? burst_len_t'(load_room - 1'b1) :
-        burst_len_t'(load_beats - 1'b1);
-    load_entry.second_len = burst_len_t'(load_beats - AxiLenW'(load_room) - 1'b1);
-    load_entry.two_bursts = load_two;
+    load_entry.pieces = '0;
+    load_entry.pieces[0] = a_first;
+    count = BurstCountW'(1);
+    if (load_two) begin
+      load_entry.pieces[1] = a_second;
+      count = BurstCountW'(2);
+    end
+    if (load_solve) begin
+      load_entry.pieces[BurstIdxW'(count)] = b_first;
+      count = count + BurstCountW'(1);
+      if (rhs_two) begin
+        load_entry.pieces[BurstIdxW'(count)] = b_second;
+        count = count + BurstCountW'(1);
+      end
+    end
+    load_entry.last = BurstIdxW'(count - BurstCountW'(1));
   end
 
   assign load_req_ready_o = load_push_ready;
@@ -261,29 +300,23 @@ module kc_dma_rd
   );
 
   // burst generator
-  logic   second_q;
+  logic [BurstIdxW-1:0] piece_q;
   burst_t next_burst;
-  logic   next_ok;
-  logic   burst_valid_q;
-  logic   burst_ok_q;
+  logic next_ok;
+  logic burst_valid_q;
+  logic burst_ok_q;
   burst_t burst_q;
-  logic   burst_refuse;
-  logic   burst_leave;
-  logic   burst_load;
-  logic   data_grant;
+  logic burst_refuse;
+  logic burst_leave;
+  logic burst_load;
+  logic data_grant;
 
   always_comb begin
-    next_burst.frame  = load_head.frame;
+    next_burst.frame = load_head.frame;
     next_burst.client = load_head.client;
-    if (second_q) begin
-      next_burst.addr  = load_head.second_addr;
-      next_burst.len   = load_head.second_len;
-      next_burst.start = FrameBeatW'(load_head.first_len) + FrameBeatW'(1);
-    end else begin
-      next_burst.addr  = load_head.first_addr;
-      next_burst.len   = load_head.first_len;
-      next_burst.start = '0;
-    end
+    next_burst.addr = load_head.pieces[piece_q].addr;
+    next_burst.len = load_head.pieces[piece_q].len;
+    next_burst.start = load_head.pieces[piece_q].start;
     next_ok = burst_in_window(
       next_burst.addr,
       next_burst.len,
@@ -295,17 +328,17 @@ module kc_dma_rd
   assign burst_refuse = burst_valid_q && !burst_ok_q;
   assign burst_leave  = burst_refuse || data_grant;
   assign burst_load   = load_head_valid && (!burst_valid_q || burst_leave);
-  assign load_pop     = burst_load && (second_q || !load_head.two_bursts);
+  assign load_pop     = burst_load && (piece_q == load_head.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_q      <= 1'b0;
+      piece_q       <= '0;
       burst_valid_q <= 1'b0;
       burst_ok_q    <= 1'b0;
       burst_q       <= '0;
     end else begin
       if (burst_load) begin
-        second_q <= !load_pop;
+        piece_q <= load_pop ? '0 : piece_q + BurstIdxW'(1);
       end
       if (burst_load) begin
         burst_valid_q <= 1'b1;
@@ -453,7 +486,7 @@ module kc_dma_rd
         if (load_accept && load_req_i.frame == FrameW'(f)) begin
           frame_busy_q[f] <= 1'b1;
           frame_err_q[f]  <= 1'b0;
-          frame_left_q[f] <= load_two ? BurstCountW'(2) : BurstCountW'(1);
+          frame_left_q[f] <= BurstCountW'(load_entry.last) + BurstCountW'(1);
         end else if (frame_busy_q[f]) begin
           frame_err_q[f]  <= frame_err_q[f] || failed;
           frame_left_q[f] <= left;
@@ -511,6 +544,11 @@ module kc_dma_rd
       load_order_range_a,
       load_req_valid_i |-> load_req_i.order >= OrderW'(1) && load_req_i.order <= OrderW'(MaxOrder))
   `KC_ASSERT(load_addr_aligned_a, load_req_valid_i |-> load_req_i.a_addr[BeatOffsetW-1:0] == '0)
+  `KC_ASSERT(
+      load_rhs_shape_a,
+      load_req_valid_i && load_req_i.opcode == OpSolve |-> load_req_i.nrhs != '0 && load_req_i.nrhs <= NrhsW'(MaxRhs) && load_req_i.b_addr[BeatOffsetW-1:0] == '0)
+  `KC_ASSERT(load_pieces_fit_a,
+             load_accept |-> BurstCountW'(load_entry.last) < BurstCountW'(LoadBursts))
   `KC_ASSERT(load_frame_free_a,
              load_accept |-> !frame_busy_q[load_req_i.frame] && !frame_done_q[load_req_i.frame])
 
@@ -534,6 +572,7 @@ module kc_dma_rd
   `KC_COVER(desc_refused_c, desc_refuse_beat && desc_refuse_last)
   `KC_COVER(refuse_waits_c, desc_valid_q && !desc_ok_q && r_desc_beat)
   `KC_COVER(burst_refused_c, burst_refuse)
+  `KC_COVER(four_pieces_c, load_accept && load_entry.last == BurstIdxW'(LoadBursts - 1))
   `KC_COVER(all_ctx_busy_c, &ctx_busy_q)
   `KC_COVER(desc_on_data_ctx_c, desc_grant && grant_ctx != ctx_t'(DescCtx))
   `KC_COVER(two_frames_done_c, $countones(frame_done_q) > 1)

@@ -69,6 +69,8 @@ module kc_dma_wr
     logic [OrderW-1:0]   order;
     logic [LineW-1:0]    l_line;
     logic [LineIdxW-1:0] recip_line;
+    logic [LineW-1:0]    b_line;
+    logic [NrhsW-1:0]    nrhs;
   } job_entry_t;
 
   typedef struct packed {
@@ -121,7 +123,9 @@ module kc_dma_wr
           client: load_req_i.client,
           order: load_req_i.order,
           l_line: load_req_i.l_addr[AddrW-1:ByteOffW],
-          recip_line: LineIdxW'(recip_offset(load_req_i.order) >> ByteOffW)
+          recip_line: LineIdxW'(recip_offset(load_req_i.order) >> ByteOffW),
+          b_line: load_req_i.b_addr[AddrW-1:ByteOffW],
+          nrhs: (load_req_i.opcode == OpSolve) ? load_req_i.nrhs : '0
       };
     end
   end
@@ -140,6 +144,7 @@ module kc_dma_wr
   logic [2*StrbW-1:0] row_strb;
   logic [StrbW-1:0] recip_lo_strb;
   logic [StrbW-1:0] recip_hi_strb;
+  logic [StrbW-1:0] solution_strb;
 
   logic [LineIdxW-1:0] beat_line;
   logic more_ops;
@@ -159,6 +164,9 @@ module kc_dma_wr
     for (int w = 0; w < WordsPerBeat; w++) begin
       recip_lo_strb[w*WordBytes+:WordBytes] = {WordBytes{OrderW'(w) < beat_job.order}};
       recip_hi_strb[w*WordBytes+:WordBytes] = {WordBytes{OrderW'(w + WordsPerBeat) < beat_job.order}};
+    end
+    for (int e = 0; e < MaxOrder; e++) begin
+      solution_strb[e*ElemBytes+:ElemBytes] = {ElemBytes{OrderW'(e) < beat_job.order}};
     end
   end
 
@@ -185,11 +193,19 @@ module kc_dma_wr
         beat_line = beat_job.recip_line + LineIdxW'(1);
         beat_op.write.strb = recip_hi_strb;
       end
+      WbSolution: begin
+        beat_line = '0;
+      end
       default: begin
         beat_op.is_end = 1'b1;
       end
     endcase
     beat_op.write.addr = {beat_job.l_line + LineW'(beat_line), ByteOffW'(0)};
+    // solution k goes over right-hand side k
+    if (beat_q.kind == WbSolution) begin
+      beat_op.write.addr = {beat_job.b_line + LineW'(beat_q.row), ByteOffW'(0)};
+      beat_op.write.strb = solution_strb;
+    end
   end
 
   // issue stage
@@ -505,10 +521,9 @@ module kc_dma_wr
   assign unused_inputs = ^{
       cfg_i,
       load_req_i.frame,
-      load_req_i.opcode,
-      load_req_i.nrhs,
       load_req_i.a_addr,
-      load_req_i.b_addr,
+      load_req_i.b_addr[ByteOffW-1:0],
+      beat_job.nrhs,
       load_req_i.l_addr[ByteOffW-1:0],
       wb_i.order,
       beat_q.order,
@@ -568,12 +583,16 @@ module kc_dma_wr
 
   function automatic logic strobes_in_job(
       input logic [AddrW-1:0] addr, input logic [StrbW-1:0] strb, input logic [LineW-1:0] l_line,
-      input logic [OrderW-1:0] order);
+      input logic [OrderW-1:0] order, input logic [LineW-1:0] b_line, input logic [NrhsW-1:0] nrhs);
     logic [AddrW:0] l_start;
     logic [AddrW:0] l_end;
     logic [AddrW:0] recip_start;
     logic [AddrW:0] recip_end;
     logic [AddrW:0] byte_addr;
+    logic [AddrW:0] b_start;
+    logic [AddrW:0] b_end;
+    b_start = {1'b0, b_line, ByteOffW'(0)};
+    b_end = b_start + ((AddrW + 1)'(nrhs) << ByteOffW);
     l_start = {1'b0, l_line, ByteOffW'(0)};
     l_end = l_start + (AddrW + 1)'(order) * ((AddrW + 1)'(order) + 1);
     recip_start = l_start + (AddrW + 1)'(recip_offset(order));
@@ -581,14 +600,17 @@ module kc_dma_wr
     for (int b = 0; b < StrbW; b++) begin
       byte_addr = {1'b0, addr} + (AddrW + 1)'(b);
       if (strb[b] && !((byte_addr >= l_start && byte_addr < l_end)
-          || (byte_addr >= recip_start && byte_addr < recip_end))) begin
+          || (byte_addr >= recip_start && byte_addr < recip_end)
+          || (byte_addr >= b_start && byte_addr < b_end))) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  assign strobes_ok = strobes_in_job(wq_head.addr, wq_head.strb, head_job.l_line, head_job.order);
+  assign strobes_ok = strobes_in_job(
+      wq_head.addr, wq_head.strb, head_job.l_line, head_job.order, head_job.b_line, head_job.nrhs
+  );
 
   `KC_ASSERT_KNOWN(wb_ready_known_a, wb_ready_o)
   `KC_ASSERT_KNOWN(rec_req_ready_known_a, rec_req_ready_o)
@@ -610,6 +632,8 @@ module kc_dma_wr
   `KC_ASSERT(wb_tag_range_a, wb_valid_i |-> wb_i.tag < TagW'(NumTags))
   `KC_ASSERT(wb_row_range_a, wb_valid_i && wb_i.kind == WbRow |-> OrderW'(wb_i.row) < wb_order)
   `KC_ASSERT(wb_order_match_a, wb_valid_i && wb_i.kind != WbEnd |-> wb_i.order == wb_order)
+  `KC_ASSERT(wb_solution_rhs_a,
+             wb_valid_i && wb_i.kind == WbSolution |-> NrhsW'(wb_i.row) < job_q[wb_i.tag].nrhs)
   `KC_ASSERT(wb_recip_hi_order_a,
              wb_valid_i && wb_i.kind == WbRecipHi |-> wb_order > OrderW'(WordsPerBeat))
 
@@ -628,6 +652,7 @@ module kc_dma_wr
   `KC_ASSERT(w_strobes_in_job_a, m_axi_wvalid_o && wq_head.id == DataWrId |-> strobes_ok)
 
   `KC_COVER(row_spill_c, beat_move && more_ops)
+  `KC_COVER(solution_write_c, beat_move && beat_q.kind == WbSolution)
   `KC_COVER(data_refused_c, issue_refused)
   `KC_COVER(record_refused_c, rec_refuse_ack)
   `KC_COVER(data_error_c, b_data && m_axi_bresp_i[1])

@@ -28,6 +28,7 @@ module kc_dma_xfer
   localparam int unsigned Lanes = DataW / AW;
   localparam int unsigned MagW = AW - 1;
   localparam int unsigned NumPairs = (MagW + 1) / 2;
+  localparam int unsigned HalfOrder = MaxOrder / 2;
 
   typedef enum logic [1:0] {
     Idle,
@@ -40,6 +41,9 @@ module kc_dma_xfer
   kc_xfer_req_t                                req_q;
   logic         [   AxiLenW-1:0]               last_beat_q;
   logic         [FrameBeatW-1:0]               rd_beat_q;
+  logic         [FrameBeatW-1:0]               rhs_last_q;
+  logic                                        rhs_part_q;
+  logic                                        a_last;
   logic                                        xfer_accept;
   logic                                        rd_issue;
   logic                                        rd_last;
@@ -59,7 +63,9 @@ module kc_dma_xfer
   // a landing write owns its ram for the cycle, so a read of the same ram slips
   assign rd_blocked = land_wr_valid_i && land_ram == rd_ram;
   assign rd_issue   = state_q == Read && !rd_blocked;
-  assign rd_last    = AxiLenW'(rd_beat_q) == last_beat_q;
+  // a solve goes on from the last beat of A to the right-hand sides at RhsFrameBeat
+  assign a_last     = !rhs_part_q && AxiLenW'(rd_beat_q) == last_beat_q;
+  assign rd_last    = rhs_part_q ? rd_beat_q == rhs_last_q : a_last && req_q.opcode != OpSolve;
 
   for (genvar r = 0; r < NumRams; r++) begin : g_ram
     assign ram_we[r] = land_wr_valid_i && land_ram == RamSelW'(r);
@@ -92,20 +98,28 @@ module kc_dma_xfer
       req_q       <= '0;
       last_beat_q <= '0;
       rd_beat_q   <= '0;
+      rhs_last_q  <= '0;
+      rhs_part_q  <= 1'b0;
     end else begin
       unique case (state_q)
         Idle: begin
           if (xfer_accept) begin
-            state_q     <= Read;
-            req_q       <= xfer_req_i;
+            state_q <= Read;
+            req_q <= xfer_req_i;
             last_beat_q <= beats_of_order(xfer_req_i.order) - AxiLenW'(1);
-            rd_beat_q   <= '0;
+            rd_beat_q <= '0;
+            rhs_last_q <= FrameBeatW'(RhsFrameBeat) + FrameBeatW'(xfer_req_i.nrhs) - FrameBeatW'(1);
+            rhs_part_q <= 1'b0;
           end
         end
         Read: begin
           if (rd_issue) begin
             rd_beat_q <= rd_beat_q + FrameBeatW'(1);
             if (rd_last) state_q <= Drain;
+            if (a_last && req_q.opcode == OpSolve) begin
+              rd_beat_q  <= FrameBeatW'(RhsFrameBeat);
+              rhs_part_q <= 1'b1;
+            end
           end
         end
         Drain:   state_q <= Start;
@@ -120,6 +134,7 @@ module kc_dma_xfer
   // read data stage
   logic                  out_valid_q;
   logic [FrameBeatW-1:0] out_beat_q;
+  logic                  rhs_beat;
   logic                  done_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,6 +149,7 @@ module kc_dma_xfer
     end
   end
 
+  assign rhs_beat = out_beat_q >= FrameBeatW'(RhsFrameBeat);
   assign xfer_done_valid_o = done_valid_q;
   assign xfer_done_frame_o = req_q.frame;
 
@@ -155,6 +171,14 @@ module kc_dma_xfer
 
         assign xfer_wr_o.mask[i][k] = out_beat_q == Beat && row_live[i];
         assign xfer_wr_o.data[i][k] = {{GuardW{lanes[Lane][AW-1]}}, lanes[Lane]};
+      end else if (i < HalfOrder && k >= HalfOrder) begin : g_rhs
+        // element e of right-hand side r sits in row 2r + e / 8, element 8 + e % 8
+        localparam int unsigned Rhs = i / 2;
+        localparam int unsigned Elem = (i % 2) * HalfOrder + k - HalfOrder;
+        localparam logic [FrameBeatW-1:0] Beat = FrameBeatW'(RhsFrameBeat + Rhs);
+
+        assign xfer_wr_o.mask[i][k] = rhs_beat && out_beat_q == Beat && req_q.order > OrderW'(Elem);
+        assign xfer_wr_o.data[i][k] = {{GuardW{lanes[Elem][AW-1]}}, lanes[Elem]};
       end else begin : g_upper
         assign xfer_wr_o.mask[i][k] = 1'b0;
         assign xfer_wr_o.data[i][k] = '0;
@@ -235,7 +259,13 @@ module kc_dma_xfer
              land_wr_valid_i && (state_q == Read || out_valid_q) |-> land_wr_frame_i != req_q.frame)
   `KC_ASSERT(ram_one_access_a, ram_we[rd_ram] |-> !rd_issue)
 
+  `KC_ASSERT(
+      xfer_rhs_shape_a,
+      xfer_req_valid_i && xfer_req_i.opcode == OpSolve |-> xfer_req_i.nrhs != '0 && xfer_req_i.nrhs <= NrhsW'(MaxRhs))
+  `KC_ASSERT(xfer_a_below_rhs_a,
+             state_q == Read && !rhs_part_q |-> rd_beat_q < FrameBeatW'(RhsFrameBeat))
   `KC_COVER(read_blocked_c, state_q == Read && rd_blocked)
+  `KC_COVER(rhs_beat_c, out_valid_q && rhs_beat)
   `KC_COVER(slot_start_stall_c, slot_start_valid_o && !slot_start_ready_i)
   `KC_COVER(shift_max_c, slot_start_valid_o && shift == ShiftW'(NumPairs))
 

@@ -40,6 +40,7 @@ module kc_dot_array
   localparam int unsigned DiagW = SqrtW + (1 << (HalfExpW - 1)) - DiagHalfExp;
   localparam int unsigned DropW = $clog2(DiagMaxDrop + 1);
   localparam logic [ElemW-1:0] DiagLimit = {1'b0, {(ElemW - 1) {1'b1}}};
+  localparam int unsigned HalfIdxW = IdxW - 1;
 
   function automatic logic signed [AccW-1:0] sat_acc(input logic signed [AlignW-1:0] value);
     logic fits;
@@ -106,6 +107,42 @@ module kc_dot_array
     end
   end
 
+  // solve operands: unit k takes right-hand side k, its 16-lane sum lands on row 8 + k.
+  // forward steps dot row i of L, back steps dot column i below the diagonal
+  logic issue_solve;
+  logic issue_back;
+  logic [MaxRhs-1:0][MaxOrder-1:0][ElemW-1:0] rhs_vector;
+  logic [MaxRhs-1:0][ElemW-1:0] rhs_value;
+  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] solve_row;
+  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] solve_bcast;
+  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] dot_row;
+  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] dot_bcast;
+
+  assign issue_solve = issue_i.step != StepFactor;
+  assign issue_back  = issue_i.step == StepBack;
+
+  always_comb begin
+    for (int rhs = 0; rhs < MaxRhs; rhs++) begin
+      for (int elem = 0; elem < MaxOrder; elem++) begin
+        rhs_vector[rhs][elem] = rows_i[2*rhs+elem/HalfLanes][HalfLanes+elem%HalfLanes];
+      end
+      rhs_value[rhs] = rhs_vector[rhs][issue_col];
+    end
+    for (int unit = 0; unit < NumDot; unit++) begin
+      for (int lane = 0; lane < MaxOrder; lane++) begin
+        logic used;
+        used = (unit < MaxRhs) && (NrhsW'(unit) < issue_i.nrhs) &&
+            (issue_back ? (IdxW'(lane) > issue_col) && (OrderW'(lane) < issue_i.order) :
+                          IdxW'(lane) < issue_col);
+        solve_row[unit][lane] = !used ? '0 : issue_back ? rows_i[lane][issue_col] : pivot_row[lane];
+        solve_bcast[unit][lane] = !used ? '0 : rhs_vector[unit%MaxRhs][lane];
+      end
+    end
+  end
+
+  assign dot_row   = issue_solve ? solve_row : unit_row;
+  assign dot_bcast = issue_solve ? solve_bcast : unit_bcast;
+
   // raw A of each row, a(j+1,j+1) on row j
   for (genvar row = 0; row < MaxOrder; row++) begin : g_raw
     assign raw_a[row] = (issue_col == IdxW'(row)) ? next_row[issue_next][AW-1:0] :
@@ -124,9 +161,9 @@ module kc_dot_array
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (issue_valid_i),
-        .dual_i  (issue_dual),
-        .row_i   (unit_row[unit]),
-        .bcast_i (unit_bcast[unit]),
+        .dual_i  (issue_dual || issue_solve),
+        .row_i   (dot_row[unit]),
+        .bcast_i (dot_bcast[unit]),
         .valid_o (unit_valid[unit]),
         .sum_lo_o(unit_sum_lo[unit]),
         .sum_hi_o(unit_sum_hi[unit])
@@ -137,6 +174,7 @@ module kc_dot_array
   logic [IssueStages-1:0] issue_valid_q;
   kc_issue_t [IssueStages-1:0] issue_q;
   logic [IssueStages-2:0][MaxOrder-1:0][AW-1:0] raw_a_q;
+  logic [IssueStages-2:0][MaxRhs-1:0][ElemW-1:0] rhs_value_q;
   logic signed [AccW-1:0] align_q[MaxOrder];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,12 +189,16 @@ module kc_dot_array
     if (issue_valid_i) begin
       issue_q[0] <= issue_i;
       raw_a_q[0] <= raw_a;
+      rhs_value_q[0] <= rhs_value;
     end
     for (int stage = 1; stage < IssueStages; stage++) begin
       if (issue_valid_q[stage-1]) issue_q[stage] <= issue_q[stage-1];
     end
     for (int stage = 1; stage < IssueStages - 1; stage++) begin
-      if (issue_valid_q[stage-1]) raw_a_q[stage] <= raw_a_q[stage-1];
+      if (issue_valid_q[stage-1]) begin
+        raw_a_q[stage] <= raw_a_q[stage-1];
+        rhs_value_q[stage] <= rhs_value_q[stage-1];
+      end
     end
   end
 
@@ -165,6 +207,11 @@ module kc_dot_array
     if (issue_valid_q[IssueStages-2]) begin
       for (int row = 0; row < MaxOrder; row++) begin
         align_q[row] <= align(raw_a_q[IssueStages-2][row], issue_q[IssueStages-2].shift);
+      end
+      if (issue_q[IssueStages-2].step != StepFactor) begin
+        for (int rhs = 0; rhs < MaxRhs; rhs++) begin
+          align_q[HalfLanes+rhs] <= AccW'($signed(rhs_value_q[IssueStages-2][rhs])) <<< RhsAlign;
+        end
       end
     end
   end
@@ -287,17 +334,28 @@ module kc_dot_array
   logic column_sat_d;
   logic [IdxW-1:0] next_col;
   logic pivot_due_d;
+  logic last_solve;
+  logic [NrhsW-1:0] last_nrhs;
+  logic [MaxRhs-1:0] rhs_live;
 
   assign last_slot = scale_q[ScaleStages-1].slot;
   assign last_col = scale_q[ScaleStages-1].col;
   assign last_order = scale_q[ScaleStages-1].order;
+  assign last_solve = scale_q[ScaleStages-1].step != StepFactor;
+  assign last_nrhs = scale_q[ScaleStages-1].nrhs;
   assign next_col = last_col + IdxW'(1);
-  assign pivot_due_d = ({1'b0, last_col} + OrderW'(1)) < last_order;
+  assign pivot_due_d = !last_solve && (({1'b0, last_col} + OrderW'(1)) < last_order);
 
+  // a solve step puts right-hand side k on rows 2k and 2k + 1, the mask picks the element
   always_comb begin
+    for (int rhs = 0; rhs < MaxRhs; rhs++) begin
+      rhs_live[rhs] = NrhsW'(rhs) < last_nrhs;
+    end
     for (int row = 0; row < MaxOrder; row++) begin
       row_below[row] = (IdxW'(row) > last_col) && (OrderW'(row) < last_order);
-      if (IdxW'(row) == last_col) begin
+      if (last_solve) begin
+        column_d[row] = (row < 2 * MaxRhs) ? lane_value[HalfLanes+row/2] : '0;
+      end else if (IdxW'(row) == last_col) begin
         column_d[row] = diag_q;
       end else if (row_below[row]) begin
         column_d[row] = lane_value[row];
@@ -305,7 +363,11 @@ module kc_dot_array
         column_d[row] = '0;
       end
     end
-    column_sat_d = diag_sat_q || |(row_below & lane_sat);
+    if (last_solve) begin
+      column_sat_d = |(rhs_live & lane_sat[HalfLanes+:MaxRhs]);
+    end else begin
+      column_sat_d = diag_sat_q || |(row_below & lane_sat);
+    end
   end
 
   // column write and done
@@ -313,6 +375,8 @@ module kc_dot_array
   logic [SlotW-1:0] out_slot_q;
   logic [IdxW-1:0] out_col_q;
   logic [OrderW-1:0] out_order_q;
+  logic out_solve_q;
+  logic [NrhsW-1:0] out_nrhs_q;
   logic [MaxOrder-1:0][ElemW-1:0] out_column_q;
   logic out_sat_q;
   logic out_pivot_due_q;
@@ -331,6 +395,8 @@ module kc_dot_array
       out_slot_q <= last_slot;
       out_col_q <= last_col;
       out_order_q <= last_order;
+      out_solve_q <= last_solve;
+      out_nrhs_q <= last_nrhs;
       out_column_q <= column_d;
       out_sat_q <= column_sat_d;
       out_pivot_due_q <= pivot_due_d;
@@ -343,8 +409,14 @@ module kc_dot_array
     res_wr_o.slot = out_slot_q;
     for (int row = 0; row < MaxOrder; row++) begin
       for (int elem = 0; elem < MaxOrder; elem++) begin
-        res_wr_o.mask[row][elem] = (IdxW'(elem) == out_col_q) && (IdxW'(row) >= out_col_q) &&
-            (OrderW'(row) < out_order_q);
+        if (out_solve_q) begin
+          res_wr_o.mask[row][elem] = (row < 2 * MaxRhs) && (NrhsW'(row / 2) < out_nrhs_q) &&
+              (1'(row % 2) == out_col_q[IdxW-1]) &&
+              (elem == HalfLanes + int'(out_col_q[HalfIdxW-1:0]));
+        end else begin
+          res_wr_o.mask[row][elem] = (IdxW'(elem) == out_col_q) && (IdxW'(row) >= out_col_q) &&
+              (OrderW'(row) < out_order_q);
+        end
         res_wr_o.data[row][elem] = out_column_q[row];
       end
     end
@@ -445,7 +517,8 @@ module kc_dot_array
   logic scale_entry_found;
   logic entry_replaceable;
 
-  assign scale_needs_entry = scale_valid_i && (OrderW'(scale_i.col) + OrderW'(1) < scale_i.order);
+  assign scale_needs_entry = scale_valid_i &&
+      ((scale_i.step != StepFactor) || (OrderW'(scale_i.col) + OrderW'(1) < scale_i.order));
   assign scale_entry_found = entry_pending_q[scale_i.slot] &&
       entry_col_q[scale_i.slot] == scale_i.col;
   assign entry_replaceable = !entry_pending_q[entry_slot] ||
@@ -455,6 +528,13 @@ module kc_dot_array
   `KC_ASSERT(entry_not_overwritten_a, issue_valid_q[IssueStages-1] |-> entry_replaceable)
 `endif
 
+  `KC_ASSERT(issue_nrhs_a,
+             issue_valid_i && issue_solve |-> issue_i.nrhs != '0 && issue_i.nrhs <= NrhsW'(MaxRhs))
+  `KC_ASSERT(issue_step_a, issue_valid_i |-> issue_i.step != kc_step_e'(2'd3))
+  `KC_ASSERT(solve_no_pivot_a, out_valid_q && out_solve_q |-> !out_pivot_due_q)
+  `KC_COVER(issue_forward_c, issue_valid_i && issue_i.step == StepForward)
+  `KC_COVER(issue_back_c, issue_valid_i && issue_i.step == StepBack)
+  `KC_COVER(solve_sat_c, col_done_valid_o && out_solve_q && col_done_o.sat)
   `KC_COVER(issue_split_c, issue_valid_i && !issue_dual)
   `KC_COVER(issue_dual_c, issue_valid_i && issue_dual)
   `KC_COVER(issue_with_scale_c, issue_valid_i && scale_valid_i)

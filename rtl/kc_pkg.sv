@@ -18,6 +18,7 @@ package kc_pkg;
   localparam int unsigned WrOutstanding = 128;
   localparam int unsigned IssueAgeLimit = 16;
   localparam int unsigned MaxRhs = 4;
+  localparam int unsigned RhsFrameBeat = 9;
 
   localparam int unsigned ClientW = $clog2(NumClients);
   localparam int unsigned SlotW = $clog2(NumSlots);
@@ -44,6 +45,10 @@ package kc_pkg;
   localparam int unsigned LfracW = 5;
   localparam int unsigned EpsW = 16;
   localparam int unsigned WeightW = 4;
+  localparam int unsigned NrhsW = 3;
+  localparam int unsigned RhsAlign = 15;
+  localparam int unsigned XfracW = 8;
+  localparam int unsigned XfracBias = 12;
   localparam int unsigned RowBits = MaxOrder * ElemW;
   localparam int unsigned SlotBits = MaxOrder * RowBits;
 
@@ -117,9 +122,9 @@ package kc_pkg;
   } kc_status_e;
 
   typedef enum logic [1:0] {
-    HaltNone     = 2'd0,
-    HaltFetchErr = 2'd1,
-    HaltRecordErr = 2'd2,
+    HaltNone       = 2'd0,
+    HaltFetchErr   = 2'd1,
+    HaltRecordErr  = 2'd2,
     HaltRingWindow = 2'd3
   } kc_halt_e;
 
@@ -138,18 +143,19 @@ package kc_pkg;
 
   // record word 0, bits 31:0 of the ring entry
   typedef struct packed {
-    logic [10:0] reserved2;
+    logic [10:0]       reserved2;
     logic [LfracW-1:0] lfrac;
-    logic [3:0] reserved1;
-    logic [IdxW-1:0] fail_col;
-    logic       sat;
-    kc_status_e status;
-    logic [2:0] reserved0;
-    logic       phase;
+    logic [3:0]        reserved1;
+    logic [IdxW-1:0]   fail_col;
+    logic              sat;
+    kc_status_e        status;
+    logic [2:0]        reserved0;
+    logic              phase;
   } kc_rec_word_t;
 
   typedef struct packed {
-    logic [UserTagW-1:0] reserved;
+    logic [UserTagW-XfracW-1:0] reserved;
+    logic [XfracW-1:0] xfrac;
     logic [UserTagW-1:0] user_tag;
   } kc_rec_word1_t;
 
@@ -263,8 +269,17 @@ package kc_pkg;
     kc_recip_t value;
   } kc_recip_wr_t;
 
+  // what an issue or a scale command works on
+  typedef enum logic [1:0] {
+    StepFactor  = 2'd0,
+    StepForward = 2'd1,
+    StepBack    = 2'd2
+  } kc_step_e;
+
   // column issue, sequencer to dot array, aligned with the read data
   typedef struct packed {
+    kc_step_e step;
+    logic [NrhsW-1:0] nrhs;
     logic [SlotW-1:0] slot;
     logic [IdxW-1:0] col;
     logic [OrderW-1:0] order;
@@ -274,14 +289,14 @@ package kc_pkg;
   // residuals of one column written to the residual buffer
   typedef struct packed {
     logic [SlotW-1:0] slot;
-    logic [IdxW-1:0] col;
+    logic [IdxW-1:0]  col;
   } kc_res_ready_t;
 
   // pivot to the square-root unit
   typedef struct packed {
     logic [SlotW-1:0] slot;
-    logic [IdxW-1:0] col;
-    logic [AccW-1:0] value;
+    logic [IdxW-1:0]  col;
+    logic [AccW-1:0]  value;
   } kc_pivot_t;
 
   // square-root unit result
@@ -295,6 +310,8 @@ package kc_pkg;
 
   // scale command, sequencer to dot array
   typedef struct packed {
+    kc_step_e step;
+    logic [NrhsW-1:0] nrhs;
     logic [SlotW-1:0] slot;
     logic [IdxW-1:0] col;
     logic [OrderW-1:0] order;
@@ -310,11 +327,12 @@ package kc_pkg;
     logic sat;
   } kc_col_done_t;
 
-  typedef enum logic [1:0] {
-    WbRow = 2'd0,
-    WbRecipLo = 2'd1,
-    WbRecipHi = 2'd2,
-    WbEnd = 2'd3
+  typedef enum logic [2:0] {
+    WbRow = 3'd0,
+    WbRecipLo = 3'd1,
+    WbRecipHi = 3'd2,
+    WbEnd = 3'd3,
+    WbSolution = 3'd4
   } kc_wb_kind_e;
 
   // writeback beat, sequencer to dma

@@ -185,31 +185,36 @@ module kc_ring
   assign pop = desc_pop_i && desc_valid_o;
 
   // descriptor parse
-  logic [AddrW-1:0] parse_a_addr, parse_l_addr;
+  logic [AddrW-1:0] parse_a_addr, parse_l_addr, parse_b_addr;
   // reserved descriptor bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   kc_desc_ctrl_t parse_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [OrderW-1:0] parse_order;
-  logic parse_bad;
-  logic [ByteCountW-1:0] parse_a_bytes, parse_l_bytes;
+  logic parse_solve, parse_bad;
+  logic [ByteCountW-1:0] parse_a_bytes, parse_l_bytes, parse_b_bytes;
 
   always_comb begin
     parse_ctrl = kc_desc_ctrl_t'(beat_data_i[0*WordW+:WordW]);
     parse_a_addr = beat_data_i[2*WordW+:WordW];
     parse_l_addr = beat_data_i[3*WordW+:WordW];
+    parse_b_addr = beat_data_i[4*WordW+:WordW];
     parse_order = parse_ctrl.order;
-    parse_bad = (parse_ctrl.opcode != OpFactor) || (parse_order == '0) ||
+    parse_solve = parse_ctrl.opcode == OpSolve;
+    parse_bad = ((parse_ctrl.opcode != OpFactor) && !parse_solve) || (parse_order == '0) ||
         (parse_order > OrderW'(MaxOrder)) || parse_ctrl.afrac[0] ||
         (parse_ctrl.afrac > FracW'(MaxAfrac)) || (parse_a_addr[EntryShift-1:0] != '0) ||
-        (parse_l_addr[EntryShift-1:0] != '0);
+        (parse_l_addr[EntryShift-1:0] != '0) ||
+        (parse_solve && ((parse_ctrl.nrhs == '0) || (parse_ctrl.nrhs > NrhsW'(MaxRhs)) ||
+                         (parse_b_addr[EntryShift-1:0] != '0)));
+    parse_b_bytes = parse_solve ? ByteCountW'(parse_ctrl.nrhs) << EntryShift : '0;
     parse_a_bytes = ByteCountW'(parse_order) * (ByteCountW'(parse_order) + ByteCountW'(1));
     parse_l_bytes = ByteCountW'(recip_offset(parse_order)) + (ByteCountW'(parse_order) << 2);
   end
 
   // parse stage register
   logic parse_valid_q, parse_err_q, parse_last_q, parse_bad_q;
-  logic [ByteCountW-1:0] parse_a_bytes_q, parse_l_bytes_q;
+  logic [ByteCountW-1:0] parse_a_bytes_q, parse_l_bytes_q, parse_b_bytes_q;
   kc_job_desc_t parse_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,6 +234,7 @@ module kc_ring
       parse_bad_q <= parse_bad;
       parse_a_bytes_q <= parse_a_bytes;
       parse_l_bytes_q <= parse_l_bytes;
+      parse_b_bytes_q <= parse_b_bytes;
       parse_desc_q.pre_status <= StDone;
       parse_desc_q.ring_idx <= '0;
       parse_desc_q.phase <= 1'b0;
@@ -240,13 +246,13 @@ module kc_ring
       parse_desc_q.user_tag <= beat_data_i[1*WordW+:UserTagW];
       parse_desc_q.a_addr <= parse_a_addr;
       parse_desc_q.l_addr <= parse_l_addr;
-      parse_desc_q.b_addr <= beat_data_i[4*WordW+:WordW];
+      parse_desc_q.b_addr <= parse_b_addr;
     end
   end
 
   // window check stage
   logic [AddrW-1:0] win_base_addr, win_limit_addr;
-  logic a_inside, l_inside;
+  logic a_inside, l_inside, b_inside;
   kc_job_desc_t check_desc;
 
   assign win_base_addr = {win_base_q, EntryShift'(0)};
@@ -256,6 +262,10 @@ module kc_ring
   assign check_last = parse_last_q;
   assign a_inside = in_window(parse_desc_q.a_addr, parse_a_bytes_q, win_base_addr, win_limit_addr);
   assign l_inside = in_window(parse_desc_q.l_addr, parse_l_bytes_q, win_base_addr, win_limit_addr);
+  // a factor job has no b range to check
+  assign b_inside = (parse_b_bytes_q == '0) || in_window(
+      parse_desc_q.b_addr, parse_b_bytes_q, win_base_addr, win_limit_addr
+  );
 
   always_comb begin
     check_desc = parse_desc_q;
@@ -263,7 +273,7 @@ module kc_ring
     check_desc.phase = burst_phase_q;
     if (parse_bad_q) begin
       check_desc.pre_status = StBadDesc;
-    end else if (!a_inside || !l_inside) begin
+    end else if (!a_inside || !l_inside || !b_inside) begin
       check_desc.pre_status = StWindowErr;
     end else begin
       check_desc.pre_status = StDone;
@@ -547,6 +557,9 @@ module kc_ring
   `KC_ASSERT(ring_beat_expected_a, beat_valid_i |-> inflight_q)
   `KC_ASSERT(ring_last_reserved_a, check_valid && check_last |-> reserved_q == BurstW'(1))
   `KC_ASSERT(ring_pop_valid_a, desc_pop_i |-> desc_valid_o)
+  `KC_ASSERT(
+      ring_solve_shape_a,
+      push && check_desc.pre_status == StDone && check_desc.opcode == OpSolve |-> check_desc.nrhs != '0 && check_desc.nrhs <= NrhsW'(MaxRhs) && check_desc.b_addr[EntryShift-1:0] == '0)
   `KC_ASSERT(ring_head_behind_disp_a, rec_ack_valid_i |-> head_q != disp_q)
   `KC_ASSERT(ring_one_fetch_a, prepare |-> !pending_q && !inflight_q)
   `KC_ASSERT(ring_take_pending_a, fetch_take_i |-> pending_q)

@@ -34,8 +34,10 @@ module kc_sched
   localparam int unsigned SlotCountW = $clog2(NumSlots + 1);
   localparam int unsigned FrameCountW = $clog2(NumFrames + 1);
   localparam int unsigned ShortW = $clog2(ReservedTags * NumClients + 1);
-  localparam int unsigned CostW = IdxW;
-  localparam int unsigned MaxCost = MaxOrder - 1;
+  localparam int unsigned MaxFactorCost = MaxOrder - 1;
+  localparam int unsigned SolveSteps = 2;
+  localparam int unsigned MaxCost = MaxFactorCost + SolveSteps * MaxOrder;
+  localparam int unsigned CostW = $clog2(MaxCost + 1);
   localparam int unsigned QuantumShift = 4;
   localparam int unsigned DeficitW = 10;
   localparam int unsigned LoadQueueDepth = 2;
@@ -74,6 +76,8 @@ module kc_sched
   logic [NumTags-1:0] tag_phase_q;
   logic [NumTags-1:0][UserTagW-1:0] tag_user_q;
   logic [NumTags-1:0][FracW-1:0] tag_afrac_q;
+  logic [NumTags-1:0][FracW-1:0] tag_bfrac_q;
+  logic [NumTags-1:0] tag_solve_q;
   kc_status_e [NumTags-1:0] tag_status_q;
   logic [NumTags-1:0][IdxW-1:0] tag_fail_col_q;
   logic [NumTags-1:0] tag_sat_q;
@@ -163,6 +167,9 @@ module kc_sched
       end else begin
         cost[c] = CostW'(desc_i[c].order - OrderW'(1));
       end
+      if (desc_i[c].pre_status == StDone && desc_i[c].opcode == OpSolve) begin
+        cost[c] = CostW'(desc_i[c].order - OrderW'(1)) + CostW'({desc_i[c].order, 1'b0});
+      end
       has_work[c] = desc_valid_i[c] && cfg_i[c].enable && !cfg_i[c].halted;
       eligible[c] = has_work[c] && tag_ok[c] &&
           (desc_i[c].pre_status != StDone || (frame_avail && load_push_ready));
@@ -195,9 +202,10 @@ module kc_sched
     for (int c = 0; c < NumClients; c++) begin
       deficit_d[c] = deficit_q[c];
       // credit is capped one job above the quantum so a client blocked on tags or
-      // frames cannot bank a burst across rounds
-      limit = $signed((DeficitW + 1)'({cfg_i[c].weight, QuantumShift'(0)})) +
-          $signed((DeficitW + 1)'(MaxCost));
+      // frames cannot bank a burst across rounds. a solve at the head raises the cap
+      // to its own cost, so it can always be reached
+      limit = $signed((DeficitW + 1)'({cfg_i[c].weight, QuantumShift'(0)})) + $signed(
+          (DeficitW + 1)'((cost[c] > CostW'(MaxFactorCost)) ? cost[c] : CostW'(MaxFactorCost)));
       if (refill) begin
         if (has_work[c]) begin
           sum = (DeficitW + 1)'(deficit_q[c]) +
@@ -444,6 +452,8 @@ module kc_sched
       tag_phase_q[alloc_tag] <= winner_desc.phase;
       tag_user_q[alloc_tag] <= winner_desc.user_tag;
       tag_afrac_q[alloc_tag] <= winner_desc.afrac;
+      tag_bfrac_q[alloc_tag] <= winner_desc.bfrac;
+      tag_solve_q[alloc_tag] <= winner_desc.opcode == OpSolve;
       tag_status_q[alloc_tag] <= winner_desc.pre_status;
     end
     if (load_done_valid_i && load_done_i.rd_err) tag_status_q[load_done_i.tag] <= StReadErr;
@@ -522,6 +532,9 @@ module kc_sched
     record.word0.lfrac = record_ran ? LfracBase - LfracW'(tag_shift_q[record_tag]) +
         LfracW'(tag_afrac_q[record_tag] >> 1) : '0;
     record.word1.user_tag = tag_user_q[record_tag];
+    record.word1.xfrac = (record_ran && tag_solve_q[record_tag]) ?
+        XfracW'(tag_bfrac_q[record_tag]) + XfracW'({tag_shift_q[record_tag], 1'b0}) -
+        XfracW'(tag_afrac_q[record_tag]) - XfracW'(XfracBias) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -37,6 +37,10 @@ module kc_seq
     output logic                            recip_rd_valid_o,
     output logic           [     SlotW-1:0] recip_rd_slot_o,
     input  kc_recip_t      [  MaxOrder-1:0] recip_rd_i,
+    output logic                            step_rd_valid_o,
+    output logic           [     SlotW-1:0] step_rd_slot_o,
+    output logic           [      IdxW-1:0] step_rd_idx_o,
+    input  kc_recip_t                       step_rd_i,
     // writeback
     output logic                            wb_valid_o,
     output kc_wb_t                          wb_o,
@@ -54,7 +58,7 @@ module kc_seq
   localparam int unsigned EpsBase = 30;
   localparam int unsigned RecipHalf = MaxOrder / 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PhIdle,
     PhRun,
     PhFinal,
@@ -62,7 +66,9 @@ module kc_seq
     PhRecipLo,
     PhRecipHi,
     PhEnd,
-    PhDrain
+    PhDrain,
+    PhSolve,
+    PhSolution
   } phase_e;
 
   typedef struct packed {
@@ -95,6 +101,11 @@ module kc_seq
   logic [NumSlots-1:0] root_held_q, root_held_d;
   logic [NumSlots-1:0] res_held_q, res_held_d;
   root_hold_t [NumSlots-1:0] root_q;
+  logic [NumSlots-1:0] solve_q;
+  logic [NumSlots-1:0][NrhsW-1:0] nrhs_q;
+  logic [NumSlots-1:0][IdxW-1:0] step_q, step_d;
+  logic [NumSlots-1:0] back_q, back_d;
+  logic [NumSlots-1:0] step_wait_q, step_wait_d;
 
   // start and pivot compare
   logic start_fire;
@@ -143,6 +154,8 @@ module kc_seq
       order_q[slot_start_i.slot] <= slot_start_i.order;
       shift_q[slot_start_i.slot] <= slot_start_i.shift;
       afrac_q[slot_start_i.slot] <= slot_start_i.afrac;
+      solve_q[slot_start_i.slot] <= slot_start_i.opcode == OpSolve;
+      nrhs_q[slot_start_i.slot] <= slot_start_i.nrhs;
       eps_al_q[slot_start_i.slot] <= AccW'(cfg_i[slot_start_i.client].epsilon) << eps_shift;
     end
     root_req_q.slot  <= cmp_slot;
@@ -167,8 +180,9 @@ module kc_seq
   assign root_go = root_valid_i &&
       ((root_i.col == IdxW'(order_q[root_i.slot] - OrderW'(1))) || res_held_q[root_i.slot] ||
        (res_ready_valid_i && (res_ready_i.slot == root_i.slot)));
-  assign res_go = res_ready_valid_i && root_held_q[res_ready_i.slot] &&
-      !(root_valid_i && (root_i.slot == res_ready_i.slot));
+  // residuals of a solve step need no root, the reciprocal is looked up when the scale leaves
+  assign res_go = res_ready_valid_i && ((phase_q[res_ready_i.slot] == PhSolve) ||
+      (root_held_q[res_ready_i.slot] && !(root_valid_i && (root_i.slot == res_ready_i.slot))));
 
   always_comb begin
     scale_push_valid   = '0;
@@ -206,9 +220,18 @@ module kc_seq
     end
   end
 
+  logic scale_solve;
+
+  assign scale_solve = phase_q[scale_slot] == PhSolve;
+  assign step_rd_valid_o = scale_pop && scale_solve;
+  assign step_rd_slot_o = scale_slot;
+  assign step_rd_idx_o = step_q[scale_slot];
+
   always_ff @(posedge clk_i) begin
     scale_q.slot <= scale_slot;
-    scale_q.col <= root_q[scale_slot].col;
+    scale_q.step <= !scale_solve ? StepFactor : back_q[scale_slot] ? StepBack : StepForward;
+    scale_q.nrhs <= nrhs_q[scale_slot];
+    scale_q.col <= scale_solve ? step_q[scale_slot] : root_q[scale_slot].col;
     scale_q.order <= order_q[scale_slot];
     scale_q.recip <= root_q[scale_slot].recip;
     scale_q.root <= root_q[scale_slot].root;
@@ -226,13 +249,21 @@ module kc_seq
   end
 
   assign scale_valid_o = scale_valid_q;
-  assign scale_o = scale_q;
+
+  // the looked-up reciprocal arrives with the registered command
+  always_comb begin
+    scale_o = scale_q;
+    if (scale_q.step != StepFactor) begin
+      scale_o.recip = step_rd_i.recip;
+      scale_o.half_exp = step_rd_i.half_exp;
+    end
+  end
   assign recip_wr_valid_o = recip_wr_valid_q;
   assign recip_wr_o = recip_wr_q;
 
   // candidates for the read port and for the tail beats
   logic [CreditW-1:0] credit;
-  logic [NumSlots-1:0] issue_ok, final_ok, npd_ok, op_cand, tail_cand;
+  logic [NumSlots-1:0] issue_ok, final_ok, npd_ok, step_ok, solution_ok, op_cand, tail_cand;
   logic [NumSlots-1:0][1:0] op_beats;
   logic [NumSlots-1:0][IdxW-1:0] op_row;
   logic [1:0] op_budget;
@@ -247,12 +278,20 @@ module kc_seq
           (OrderW'(next_col_q[slot]) + OrderW'(1) < order_q[slot]);
       final_ok[slot] = (phase_q[slot] == PhFinal);
       npd_ok[slot] = (phase_q[slot] == PhNpdRow) && (written_q[slot] == OrderW'(next_col_q[slot]));
+      step_ok[slot] = (phase_q[slot] == PhSolve) && !step_wait_q[slot];
+      solution_ok[slot] = phase_q[slot] == PhSolution;
       tail_cand[slot] = (phase_q[slot] == PhRecipLo) || (phase_q[slot] == PhRecipHi) ||
           (phase_q[slot] == PhEnd);
       if (final_ok[slot]) begin
         op_beats[slot] = (order_q[slot] > OrderW'(1)) ? 2'd2 : 2'd1;
         op_row[slot] = IdxW'(order_q[slot] - ((order_q[slot] > OrderW'(1)) ? OrderW'(2) :
                                                OrderW'(1)));
+      end else if (step_ok[slot]) begin
+        op_beats[slot] = 2'd0;
+        op_row[slot]   = '0;
+      end else if (solution_ok[slot]) begin
+        op_beats[slot] = 2'd1;
+        op_row[slot]   = IdxW'({step_q[slot], 1'b0});
       end else begin
         op_beats[slot] = (npd_ok[slot] || (next_col_q[slot] != '0)) ? 2'd1 : 2'd0;
         op_row[slot]   = next_col_q[slot] - IdxW'(1);
@@ -271,7 +310,8 @@ module kc_seq
     else if (credit == CreditW'(1)) op_budget = tail_go ? 2'd0 : 2'd1;
     else op_budget = 2'd0;
     for (int slot = 0; slot < NumSlots; slot++) begin
-      op_cand[slot] = (issue_ok[slot] || final_ok[slot] || npd_ok[slot]) &&
+      op_cand[slot] = (issue_ok[slot] || final_ok[slot] || npd_ok[slot] || step_ok[slot] ||
+                       solution_ok[slot]) &&
           (op_beats[slot] <= op_budget);
     end
   end
@@ -325,8 +365,10 @@ module kc_seq
       .rst_ni          (rst_ni),
       .op_valid_i      (op_grant),
       .op_slot_i       (op_slot),
-      .op_issue_i      (issue_ok[op_slot]),
-      .op_col_i        (next_col_q[op_slot]),
+      .op_issue_i      (issue_ok[op_slot] || step_ok[op_slot]),
+      .op_step_i       (!step_ok[op_slot] ? StepFactor : back_q[op_slot] ? StepBack : StepForward),
+      .op_solution_i   (solution_ok[op_slot]),
+      .op_col_i        (step_ok[op_slot] ? step_q[op_slot] : next_col_q[op_slot]),
       .op_row_i        (op_row[op_slot]),
       .op_beats_i      (op_beats[op_slot]),
       .tail_valid_i    (tail_go),
@@ -336,6 +378,7 @@ module kc_seq
       .slot_order_i    (order_q),
       .slot_shift_i    (shift_q),
       .slot_afrac_i    (afrac_q),
+      .slot_nrhs_i     (nrhs_q),
       .credit_o        (credit),
       .rd_valid_o      (rd_valid_o),
       .rd_slot_o       (rd_slot_o),
@@ -367,11 +410,29 @@ module kc_seq
     sat_d = sat_q;
     root_held_d = root_held_q;
     res_held_d = res_held_q;
+    step_d = step_q;
+    back_d = back_q;
+    step_wait_d = step_wait_q;
 
-    // columns written
+    // columns and solve steps written
     if (col_done_valid_i) begin
-      written_d[col_done_i.slot] = written_q[col_done_i.slot] + OrderW'(1);
       sat_d[col_done_i.slot] = sat_q[col_done_i.slot] || col_done_i.sat;
+      if (phase_q[col_done_i.slot] == PhSolve) begin
+        step_wait_d[col_done_i.slot] = 1'b0;
+        if (!back_q[col_done_i.slot]) begin
+          if (OrderW'(step_q[col_done_i.slot]) + OrderW'(1) == order_q[col_done_i.slot]) begin
+            back_d[col_done_i.slot] = 1'b1;
+          end else begin
+            step_d[col_done_i.slot] = step_q[col_done_i.slot] + IdxW'(1);
+          end
+        end else if (step_q[col_done_i.slot] == '0) begin
+          phase_d[col_done_i.slot] = PhSolution;
+        end else begin
+          step_d[col_done_i.slot] = step_q[col_done_i.slot] - IdxW'(1);
+        end
+      end else begin
+        written_d[col_done_i.slot] = written_q[col_done_i.slot] + OrderW'(1);
+      end
       if ((OrderW'(col_done_i.col) + OrderW'(1) == order_q[col_done_i.slot]) &&
           (phase_q[col_done_i.slot] == PhRun)) begin
         phase_d[col_done_i.slot] = PhFinal;
@@ -405,6 +466,11 @@ module kc_seq
       if (issue_ok[op_slot]) begin
         next_col_d[op_slot] = next_col_q[op_slot] + IdxW'(1);
         pivot_ok_d[op_slot] = 1'b0;
+      end else if (step_ok[op_slot]) begin
+        step_wait_d[op_slot] = 1'b1;
+      end else if (solution_ok[op_slot]) begin
+        step_d[op_slot] = step_q[op_slot] + IdxW'(1);
+        if (NrhsW'(step_q[op_slot]) + NrhsW'(1) == nrhs_q[op_slot]) phase_d[op_slot] = PhEnd;
       end else if (final_ok[op_slot]) begin
         phase_d[op_slot] = PhRecipLo;
       end else begin
@@ -416,10 +482,14 @@ module kc_seq
     if (tail_go) begin
       case (phase_q[tail_slot])
         PhRecipLo:
-        phase_d[tail_slot] = (order_q[tail_slot] > OrderW'(RecipHalf)) ? PhRecipHi : PhEnd;
-        PhRecipHi: phase_d[tail_slot] = PhEnd;
+        phase_d[tail_slot] = (order_q[tail_slot] > OrderW'(RecipHalf)) ? PhRecipHi :
+            solve_q[tail_slot] ? PhSolve : PhEnd;
+        PhRecipHi: phase_d[tail_slot] = solve_q[tail_slot] ? PhSolve : PhEnd;
         default: phase_d[tail_slot] = PhDrain;
       endcase
+      step_d[tail_slot] = '0;
+      back_d[tail_slot] = 1'b0;
+      step_wait_d[tail_slot] = 1'b0;
     end
 
     if (row_sat_valid) sat_d[row_sat_slot] = 1'b1;
@@ -446,6 +516,9 @@ module kc_seq
       end
       next_col_q  <= '0;
       written_q   <= '0;
+      step_q      <= '0;
+      back_q      <= '0;
+      step_wait_q <= '0;
       pivot_ok_q  <= '0;
       not_pd_q    <= '0;
       fail_col_q  <= '0;
@@ -458,6 +531,9 @@ module kc_seq
       end
       next_col_q  <= next_col_d;
       written_q   <= written_d;
+      step_q      <= step_d;
+      back_q      <= back_d;
+      step_wait_q <= step_wait_d;
       pivot_ok_q  <= pivot_ok_d;
       not_pd_q    <= not_pd_d;
       fail_col_q  <= fail_col_d;
@@ -499,6 +575,12 @@ module kc_seq
   col_mask_t chk_pivot_q[NumSlots];
   logic [NumSlots-1:0] chk_root_out_q;
   logic [NumSlots-1:0][IdxW-1:0] chk_root_col_q;
+  logic [NumSlots-1:0] chk_step_out_q;
+  logic [NumSlots-1:0] chk_step_res_q;
+  logic chk_issue_factor, chk_scale_factor;
+
+  assign chk_issue_factor = issue_valid_o && (issue_o.step == StepFactor);
+  assign chk_scale_factor = scale_valid_o && (scale_o.step == StepFactor);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,15 +594,29 @@ module kc_seq
       end
       chk_root_out_q <= '0;
       chk_root_col_q <= '0;
+      chk_step_out_q <= '0;
+      chk_step_res_q <= '0;
     end else begin
+      if (issue_valid_o && !chk_issue_factor) chk_step_out_q[issue_o.slot] <= 1'b1;
+      if (col_done_valid_i && phase_q[col_done_i.slot] == PhSolve) begin
+        chk_step_out_q[col_done_i.slot] <= 1'b0;
+      end
+      if (res_ready_valid_i && phase_q[res_ready_i.slot] == PhSolve) begin
+        chk_step_res_q[res_ready_i.slot] <= 1'b1;
+      end
+      if (scale_valid_o && !chk_scale_factor) chk_step_res_q[scale_o.slot] <= 1'b0;
       if (root_req_valid_o) begin
         chk_passed_q[root_req_o.slot][root_req_o.col] <= 1'b1;
         chk_root_out_q[root_req_o.slot] <= 1'b1;
       end
-      if (issue_valid_o) chk_issued_q[issue_o.slot][issue_o.col] <= 1'b1;
-      if (res_ready_valid_i) chk_res_q[res_ready_i.slot][res_ready_i.col] <= 1'b1;
-      if (scale_valid_o) chk_scaled_q[scale_o.slot][scale_o.col] <= 1'b1;
-      if (col_done_valid_i) chk_written_q[col_done_i.slot][col_done_i.col] <= 1'b1;
+      if (chk_issue_factor) chk_issued_q[issue_o.slot][issue_o.col] <= 1'b1;
+      if (res_ready_valid_i && phase_q[res_ready_i.slot] == PhRun) begin
+        chk_res_q[res_ready_i.slot][res_ready_i.col] <= 1'b1;
+      end
+      if (chk_scale_factor) chk_scaled_q[scale_o.slot][scale_o.col] <= 1'b1;
+      if (col_done_valid_i && phase_q[col_done_i.slot] != PhSolve) begin
+        chk_written_q[col_done_i.slot][col_done_i.col] <= 1'b1;
+      end
       if (pivot_valid_i) chk_pivot_q[pivot_i.slot][pivot_i.col] <= 1'b1;
       if (root_valid_i) begin
         chk_root_out_q[root_i.slot] <= 1'b0;
@@ -548,22 +644,33 @@ module kc_seq
       chk_quiet[slot] = ((chk_issued_q[slot] & ~chk_written_q[slot]) == '0) &&
           ((chk_scaled_q[slot] & ~chk_written_q[slot]) == '0) &&
           (((chk_scaled_q[slot] << 1) & below(order_q[slot]) & ~chk_pivot_q[slot]) == '0) &&
-          !chk_root_out_q[slot];
+          !chk_root_out_q[slot] && !chk_step_out_q[slot];
     end
   end
 
   `KC_ASSERT(
       seq_issue_after_prev_col_a,
-      issue_valid_o |-> (issue_o.col == '0) || chk_written_q[issue_o.slot][issue_o.col-IdxW'(1)])
-  `KC_ASSERT(seq_issue_pivot_passed_a, issue_valid_o |-> chk_passed_q[issue_o.slot][issue_o.col])
-  `KC_ASSERT(seq_issue_once_a, issue_valid_o |-> !chk_issued_q[issue_o.slot][issue_o.col])
+      chk_issue_factor |-> (issue_o.col == '0) || chk_written_q[issue_o.slot][issue_o.col-IdxW'(1)])
+  `KC_ASSERT(seq_issue_pivot_passed_a, chk_issue_factor |-> chk_passed_q[issue_o.slot][issue_o.col])
+  `KC_ASSERT(seq_issue_once_a, chk_issue_factor |-> !chk_issued_q[issue_o.slot][issue_o.col])
   `KC_ASSERT(seq_issue_col_range_a,
-             issue_valid_o |-> OrderW'(issue_o.col) + OrderW'(1) < issue_o.order)
+             chk_issue_factor |-> OrderW'(issue_o.col) + OrderW'(1) < issue_o.order)
   `KC_ASSERT(
       seq_scale_after_res_a,
-      scale_valid_o && (OrderW'(scale_o.col) + OrderW'(1) < scale_o.order) |-> chk_res_q[scale_o.slot][scale_o.col])
-  `KC_ASSERT(seq_scale_root_col_a, scale_valid_o |-> chk_root_col_q[scale_o.slot] == scale_o.col)
-  `KC_ASSERT(seq_scale_once_a, scale_valid_o |-> !chk_scaled_q[scale_o.slot][scale_o.col])
+      chk_scale_factor && (OrderW'(scale_o.col) + OrderW'(1) < scale_o.order) |-> chk_res_q[scale_o.slot][scale_o.col])
+  `KC_ASSERT(seq_scale_root_col_a, chk_scale_factor |-> chk_root_col_q[scale_o.slot] == scale_o.col)
+  `KC_ASSERT(seq_scale_once_a, chk_scale_factor |-> !chk_scaled_q[scale_o.slot][scale_o.col])
+  `KC_ASSERT(seq_step_one_a, issue_valid_o && !chk_issue_factor |-> !chk_step_out_q[issue_o.slot])
+  `KC_ASSERT(
+      seq_step_phase_a,
+      issue_valid_o && !chk_issue_factor |-> phase_q[issue_o.slot] == PhSolve && solve_q[issue_o.slot])
+  `KC_ASSERT(seq_step_scale_after_res_a,
+             scale_valid_o && !chk_scale_factor |-> chk_step_res_q[scale_o.slot])
+  `KC_ASSERT(seq_step_all_written_a,
+             issue_valid_o && !chk_issue_factor |-> chk_written_q[issue_o.slot] == below(
+             order_q[issue_o.slot]))
+  `KC_ASSERT(seq_step_col_range_a,
+             issue_valid_o && !chk_issue_factor |-> OrderW'(issue_o.col) < issue_o.order)
   `KC_ASSERT(
       seq_root_held_col_a,
       res_ready_valid_i && root_held_q[res_ready_i.slot] |-> root_q[res_ready_i.slot].col == res_ready_i.col)
@@ -574,7 +681,7 @@ module kc_seq
   `KC_ASSERT(seq_root_one_pending_a, root_valid_i |-> !root_held_q[root_i.slot])
   `KC_ASSERT(
       seq_event_slot_live_a,
-      (res_ready_valid_i |-> phase_q[res_ready_i.slot] == PhRun) and(col_done_valid_i |-> phase_q[col_done_i.slot] inside {PhRun, PhNpdRow}) and(pivot_valid_i |-> phase_q[pivot_i.slot] == PhRun))
+      (res_ready_valid_i |-> phase_q[res_ready_i.slot] inside {PhRun, PhSolve}) and(col_done_valid_i |-> phase_q[col_done_i.slot] inside {PhRun, PhNpdRow, PhSolve}) and(pivot_valid_i |-> phase_q[pivot_i.slot] == PhRun))
   `KC_ASSERT(seq_start_hold_a,
              slot_start_valid_i && !slot_start_ready_o |=> slot_start_valid_i && $stable
              (slot_start_i))
@@ -585,6 +692,9 @@ module kc_seq
   `KC_ASSERT(seq_scale_payload_known_a, scale_valid_o |-> !$isunknown(scale_o))
   `KC_ASSERT(seq_issue_payload_known_a, issue_valid_o |-> !$isunknown(issue_o))
   `KC_COVER(seq_npd_c, slot_done_valid_o && slot_done_o.not_pd)
+  `KC_COVER(seq_solve_done_c, slot_done_valid_o && solve_q[slot_done_o.slot] && !slot_done_o.not_pd)
+  `KC_COVER(seq_solve_npd_c, slot_done_valid_o && solve_q[slot_done_o.slot] && slot_done_o.not_pd)
+  `KC_COVER(seq_step_with_root_c, res_go && root_go)
   `KC_COVER(seq_two_scale_push_c, scale_push_valid == 2'b11)
   `KC_COVER(seq_d0_waits_c, start_pend_q && pivot_valid_i)
 `endif

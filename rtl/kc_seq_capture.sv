@@ -12,6 +12,8 @@ module kc_seq_capture
     input  logic                                     op_valid_i,
     input  logic          [   SlotW-1:0]             op_slot_i,
     input  logic                                     op_issue_i,
+    input  kc_step_e                                 op_step_i,
+    input  logic                                     op_solution_i,
     input  logic          [    IdxW-1:0]             op_col_i,
     input  logic          [    IdxW-1:0]             op_row_i,
     input  logic          [         1:0]             op_beats_i,
@@ -24,6 +26,7 @@ module kc_seq_capture
     input  logic          [NumSlots-1:0][OrderW-1:0] slot_order_i,
     input  logic          [NumSlots-1:0][ShiftW-1:0] slot_shift_i,
     input  logic          [NumSlots-1:0][ FracW-1:0] slot_afrac_i,
+    input  logic          [NumSlots-1:0][ NrhsW-1:0] slot_nrhs_i,
     output logic          [ CreditW-1:0]             credit_o,
     // slot store and reciprocal store reads
     output logic                                     rd_valid_o,
@@ -53,10 +56,13 @@ module kc_seq_capture
   localparam int unsigned WordSelW = $clog2(MaxOrder / WordsPerBeat);
   localparam int unsigned RoundBias = 1 << (GuardW - 1);
   localparam int signed ExpBias = 6;
+  localparam int unsigned HalfOrder = MaxOrder / 2;
 
   typedef struct packed {
     logic [SlotW-1:0] op_slot;
     logic op_issue;
+    kc_step_e op_step;
+    logic op_solution;
     logic [IdxW-1:0] op_col;
     logic [IdxW-1:0] op_row;
     logic [1:0] op_beats;
@@ -66,6 +72,7 @@ module kc_seq_capture
 
   typedef struct packed {
     logic [SlotW-1:0] op_slot;
+    logic op_solution;
     logic [IdxW-1:0] op_row;
     logic [1:0] op_beats;
     logic [SlotW-1:0] tail_slot;
@@ -120,17 +127,22 @@ module kc_seq_capture
   always_ff @(posedge clk_i) begin
     read_q.op_slot <= op_slot_i;
     read_q.op_issue <= op_issue_i;
+    read_q.op_step <= op_step_i;
+    read_q.op_solution <= op_solution_i;
     read_q.op_col <= op_col_i;
     read_q.op_row <= op_row_i;
     read_q.op_beats <= op_beats_i;
     read_q.tail_slot <= tail_slot_i;
     read_q.tail_kind <= tail_kind_i;
     data_q.op_slot <= read_q.op_slot;
+    data_q.op_solution <= read_q.op_solution;
     data_q.op_row <= read_q.op_row;
     data_q.op_beats <= read_q.op_beats;
     data_q.tail_slot <= read_q.tail_slot;
     data_q.tail_kind <= read_q.tail_kind;
     push_q <= data_q;
+    issue_q.step <= read_q.op_step;
+    issue_q.nrhs <= slot_nrhs_i[read_q.op_slot];
     issue_q.slot <= read_q.op_slot;
     issue_q.col <= read_q.op_col;
     issue_q.order <= slot_order_i[read_q.op_slot];
@@ -175,16 +187,24 @@ module kc_seq_capture
     first_clip  = 1'b0;
     second_clip = 1'b0;
     for (int lane = 0; lane < MaxOrder; lane++) begin
-      converted = to_int16(first_row_q[lane]);
-      first_lanes[lane] = (IdxW'(lane) <= push_q.op_row) ? converted[AW-1:0] : '0;
-      first_clip |= converted[AW] && (IdxW'(lane) <= push_q.op_row);
+      logic live;
+      if (push_q.op_solution) begin
+        // a solution sits in the upper halves of two rows
+        converted = to_int16((lane < HalfOrder) ? first_row_q[HalfOrder+lane] : second_row_q[lane]);
+        live = OrderW'(lane) < slot_order_i[op_slot];
+      end else begin
+        converted = to_int16(first_row_q[lane]);
+        live = IdxW'(lane) <= push_q.op_row;
+      end
+      first_lanes[lane] = live ? converted[AW-1:0] : '0;
+      first_clip |= converted[AW] && live;
       converted = to_int16(second_row_q[lane]);
       second_lanes[lane] = (IdxW'(lane) <= second_row) ? converted[AW-1:0] : '0;
       second_clip |= converted[AW] && (IdxW'(lane) <= second_row) && (push_q.op_beats == 2'd2);
     end
     first_beat.tag = slot_tag_i[op_slot];
-    first_beat.kind = WbRow;
-    first_beat.row = push_q.op_row;
+    first_beat.kind = push_q.op_solution ? WbSolution : WbRow;
+    first_beat.row = push_q.op_solution ? (push_q.op_row >> 1) : push_q.op_row;
     first_beat.order = slot_order_i[op_slot];
     first_beat.data = first_lanes;
     second_beat = first_beat;
@@ -269,7 +289,12 @@ module kc_seq_capture
   `KC_ASSERT(cap_credit_range_a, credit_q <= CreditW'(WbDepth))
   `KC_ASSERT(cap_op_beats_a, op_valid_i |-> op_beats_i <= 2'd2)
   `KC_ASSERT(cap_lanes_a, !(push_op_q && push_q.op_beats == 2'd2 && push_tail_q))
-  `KC_ASSERT(cap_tail_kind_a, tail_valid_i |-> tail_kind_i != WbRow)
+  `KC_ASSERT(cap_tail_kind_a, tail_valid_i |-> tail_kind_i != WbRow && tail_kind_i != WbSolution)
+  `KC_ASSERT(cap_solution_one_beat_a,
+             op_valid_i && op_solution_i |-> op_beats_i == 2'd1 && !op_issue_i)
+  `KC_ASSERT(cap_solution_row_a,
+             op_valid_i && op_solution_i |-> !op_row_i[0] && op_row_i < IdxW'(2 * MaxRhs))
+  `KC_COVER(cap_solution_beat_c, wb_valid_o && wb_ready_i && wb_o.kind == WbSolution)
   `KC_ASSERT(wb_valid_hold_a, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o))
   `KC_ASSERT_KNOWN(wb_valid_known_a, wb_valid_o)
   `KC_ASSERT(wb_payload_known_a, wb_valid_o |-> !$isunknown(wb_o))

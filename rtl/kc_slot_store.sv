@@ -16,7 +16,11 @@ module kc_slot_store
     input  kc_recip_wr_t                 recip_wr_i,
     input  logic                         recip_rd_valid_i,
     input  logic          [   SlotW-1:0] recip_rd_slot_i,
-    output kc_recip_t     [MaxOrder-1:0] recip_rd_o
+    output kc_recip_t     [MaxOrder-1:0] recip_rd_o,
+    input  logic                         step_rd_valid_i,
+    input  logic          [   SlotW-1:0] step_rd_slot_i,
+    input  logic          [    IdxW-1:0] step_rd_idx_i,
+    output kc_recip_t                    step_rd_o
 );
 
   localparam int unsigned RowsPerBank = MaxOrder / NumBanks;
@@ -90,6 +94,18 @@ module kc_slot_store
 
   assign recip_rd_o = recip_rd_q;
 
+  // one reciprocal for a solve step
+  kc_recip_t step_rd_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_rd_valid_i) begin
+      step_rd_q <= step_rd_idx_i[IdxW-1] ? recip_high_q[step_rd_slot_i][step_rd_idx_i[HalfIdxW-1:0]] :
+          recip_low_q[step_rd_slot_i][step_rd_idx_i[HalfIdxW-1:0]];
+    end
+  end
+
+  assign step_rd_o = step_rd_q;
+
   // checks
   `KC_ASSERT_KNOWN(store_rd_valid_known_a, rd_valid_i)
   `KC_ASSERT_KNOWN(store_xfer_valid_known_a, xfer_wr_valid_i)
@@ -104,6 +120,9 @@ module kc_slot_store
   `KC_ASSERT(store_recip_wr_known_a, recip_wr_valid_i |-> !$isunknown({recip_wr_i.slot,
                                                                        recip_wr_i.idx}))
   `KC_ASSERT(store_recip_rd_slot_known_a, recip_rd_valid_i |-> !$isunknown(recip_rd_slot_i))
+  `KC_ASSERT_KNOWN(store_step_rd_valid_known_a, step_rd_valid_i)
+  `KC_ASSERT(store_step_rd_known_a, step_rd_valid_i |-> !$isunknown({step_rd_slot_i, step_rd_idx_i}
+                                                                       ))
   `KC_ASSERT(store_write_ports_apart_a,
              xfer_wr_valid_i && res_wr_valid_i |-> xfer_wr_i.slot != res_wr_i.slot)
   `KC_COVER(store_both_writes_c, xfer_wr_valid_i && res_wr_valid_i)
