@@ -13,7 +13,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
+	test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency test-solve
 
 all: lint test elab
 
@@ -34,7 +34,7 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-top test-clients perf-batch accuracy fairness latency test-solve
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -66,6 +66,10 @@ fairness: venv
 
 latency: venv
 	$(call run_top,test_kc_latency,latency)
+
+test-solve: venv
+	$(call run_top,test_kc_solve,solve)
+	@grep -h "FIGURE" $(BUILD)/solve/sim.log | sed 's/.*FIGURE/FIGURE/' || true
 
 clean:
 	rm -rf $(BUILD)

@@ -225,11 +225,65 @@ every test. The targets are met by the whole run.
    * - ``r_interleaved``
      - read bursts of two IDs interleaved
 
+Solve tests
+-----------
+
+``dv/tests/test_kc_solve.py`` runs the factor-and-solve opcode through the
+same environment. The model solves with the integer arithmetic of the solve
+section of ``doc/interface.rst``, so every solution, L row, reciprocal and
+record is compared bit for bit. Each right-hand-side area is 512 bytes in the
+top 64 KiB of memory, and the vectors start at a random beat of it, so some
+reads of b cross a 256-byte boundary. Test matrices are built from a random
+orthogonal basis and a log-uniform spectrum with a 2-norm condition number
+from 1 to 1,000, rounded to INT16 and kept only when the rounded matrix still
+meets the bound and factors ``DONE``.
+
+Every clean solve (``DONE`` without ``SAT``) is also compared with
+``scipy.linalg.solve_triangular``, forward on the returned L and back on its
+transpose in float64, against the accuracy bound of the interface
+specification evaluated for that system.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``test_solve_random``
+     - 40 solves of every order and 1 to 4 right-hand sides with random
+       ``AFRAC`` and ``BFRAC``, at least 80 right-hand sides against SciPy
+   * - ``test_solve_mixed``
+     - 48 jobs on two clients with weights 1 and 3, solves alternating with
+       factor jobs whose solve fields hold random values
+   * - ``test_solve_failures``
+     - solves failing at the last column (orders 16, 9, 2) and at column 0
+       with b unchanged, a read error on b and one on A, a saturating solve
+       with ``SAT``, and ``BAD_DESC`` and ``WINDOW_ERR`` from the solve fields
+       together with a B range that ends exactly at the window limit
+   * - ``test_solve_figures``
+     - slot time of an order-16 factor job and of an order-16 solve with four
+       right-hand sides on an idle block, and the batch rate of 64 jobs of
+       each kind spread over four clients
+
+The figures are printed as ``FIGURE`` lines by ``make test-solve``. Their
+values at the current RTL are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Added slot time, order 16, four right-hand sides
+     - 420 cycles (1.26 us), 327 cycles for the factorization alone
+   * - Batch rate, order-16 factor jobs
+     - 17.1 jobs per 1,000 cycles
+   * - Batch rate, order-16 solves with four right-hand sides
+     - 12.6 jobs per 1,000 cycles
+
 Running
 -------
 
 ``make test-top`` runs all tests on the simulator and writes
 ``build/top/results.xml``, which ``dv/check_results.py`` checks. A single
 test can be selected with ``EXTRA_ENV=COCOTB_TEST_FILTER=test_order_one``.
-READ_ERR, WRITE_ERR, halts, several clients and the solve opcode are not
-covered by these tests.
+READ_ERR, WRITE_ERR, halts and several clients are not covered by these
+tests. ``make test-solve`` runs the solve tests into ``build/solve``.

@@ -150,6 +150,17 @@ def rsqrt_unit(d):
 # factorization
 
 
+def row_scale(r, rcp, h):
+    """Window, reciprocal multiply, round and clip of one value, and whether it clipped."""
+    q = h + 4
+    if q >= 0:
+        w, hit_w = sat(r >> q, 24)
+    else:
+        w, hit_w = sat(r << -q, 24)
+    value, hit_v = sat((w * rcp + 2**20) >> 21, 20)
+    return value, hit_w or hit_v
+
+
 class Factor:
     def __init__(self, n, frac):
         self.n = n
@@ -163,7 +174,10 @@ class Factor:
         self.l_out = np.zeros((n, n), dtype=np.int64)
         self.rcp = [0] * n
         self.exponent = [0] * n
+        self.half_exp = [0] * n
         self.pivots = []
+        self.xfrac = 0
+        self.solutions = []
 
     def recip_word(self, j):
         return (self.rcp[j] & 0x3FFFF) | ((self.exponent[j] & 0xFF) << 24)
@@ -205,6 +219,7 @@ def factor(a_matrix, n, frac, epsilon):
         # diagonal
         rcp, sq, h = rsqrt_unit(d)
         result.rcp[j] = rcp
+        result.half_exp[j] = h
         result.exponent[j] = frac // 2 - s - h - 6
         if h >= 10:
             diagonal = sq << (h - 10)
@@ -220,14 +235,8 @@ def factor(a_matrix, n, frac, epsilon):
         for i in range(j + 1, n):
             dot = sum(lp[i][k] * lp[j][k] for k in range(j))
             r = sat(aligned(a[i][j], s) - dot, 48)[0]
-            if q >= 0:
-                w, hit = sat(r >> q, 24)
-            else:
-                w, hit = sat(r << -q, 24)
+            lp[i][j], hit = row_scale(r, rcp, h)
             clipped |= hit
-            value, hit = sat((w * rcp + 2**20) >> 21, 20)
-            clipped |= hit
-            lp[i][j] = value
 
     for i in range(result.rows_written):
         for k in range(i + 1):
@@ -236,6 +245,53 @@ def factor(a_matrix, n, frac, epsilon):
             result.l_out[i][k] = value
     result.sat = clipped
     return result
+
+
+# solve
+
+RHS_ALIGN = 15
+XFRAC_BIAS = 12
+MAX_RHS = 4
+
+
+def xfrac_of(shift, afrac, bfrac):
+    return bfrac + 2 * shift - afrac - XFRAC_BIAS
+
+
+def solve(result, b_vectors, bfrac):
+    """Forward and back substitution on the internal factor, per right-hand side.
+
+    Returns the INT16 solutions and sets result.sat on any clip.
+    """
+    n = result.n
+    lp = result.internal
+    clipped = False
+    result.xfrac = xfrac_of(result.shift, result.frac, bfrac)
+    result.forward = []
+    result.back = []
+    solutions = []
+    for b in b_vectors:
+        y = [0] * n
+        for i in range(n):
+            r = sat((int(b[i]) << RHS_ALIGN) - sum(lp[i][m] * y[m] for m in range(i)), 48)[0]
+            y[i], hit = row_scale(r, result.rcp[i], result.half_exp[i])
+            clipped |= hit
+        x = [0] * n
+        for i in reversed(range(n)):
+            r = sat((y[i] << RHS_ALIGN) - sum(lp[m][i] * x[m] for m in range(i + 1, n)), 48)[0]
+            x[i], hit = row_scale(r, result.rcp[i], result.half_exp[i])
+            clipped |= hit
+        out = []
+        for i in range(n):
+            value, hit = sat((x[i] + 8) >> 4, 16)
+            clipped |= hit
+            out.append(value)
+        result.forward.append(y)
+        result.back.append(x)
+        solutions.append(out)
+    result.sat = result.sat or clipped
+    result.solutions = solutions
+    return solutions
 
 
 # descriptors and records
@@ -317,8 +373,14 @@ def inside(start, end, win_base, win_limit):
     return start >= win_base and end <= win_limit
 
 
+def b_bytes(desc):
+    return 32 * desc.nrhs if desc.opcode == 1 else 0
+
+
 def check_descriptor(desc, win_base, win_limit):
-    if desc.opcode != 0:
+    if desc.opcode not in (0, 1):
+        return BAD_DESC
+    if desc.opcode == 1 and (not 1 <= desc.nrhs <= MAX_RHS or desc.b_addr % 32):
         return BAD_DESC
     if desc.order == 0 or desc.order > MAX_ORDER:
         return BAD_DESC
@@ -331,13 +393,16 @@ def check_descriptor(desc, win_base, win_limit):
         return WINDOW_ERR
     if not inside(desc.l_addr, desc.l_addr + l_bytes(n), win_base, win_limit):
         return WINDOW_ERR
+    if desc.opcode == 1 and not inside(desc.b_addr, desc.b_addr + b_bytes(desc), win_base, win_limit):
+        return WINDOW_ERR
     return None
 
 
-def record_words(phase, status, sat_flag, fail_col, lfrac, user_tag):
+def record_words(phase, status, sat_flag, fail_col, lfrac, user_tag, xfrac=0):
     if status in (READ_ERR, WINDOW_ERR, BAD_DESC):
         sat_flag = False
         lfrac = 0
+        xfrac = 0
     if status != NOT_PD:
         fail_col = 0
     word0 = (
@@ -347,7 +412,8 @@ def record_words(phase, status, sat_flag, fail_col, lfrac, user_tag):
         | (fail_col & 0xF) << 8
         | (lfrac & 0x1F) << 16
     )
-    return [word0, user_tag & 0xFFFF, 0, 0, 0, 0, 0, 0]
+    word1 = (user_tag & 0xFFFF) | (xfrac & 0xFF) << 16
+    return [word0, word1, 0, 0, 0, 0, 0, 0]
 
 
 def record_bytes(words):
@@ -363,6 +429,7 @@ def decode_record(data):
         "fail_col": (word0 >> 8) & 0xF,
         "lfrac": (word0 >> 16) & 0x1F,
         "user_tag": int.from_bytes(data[4:8], "little") & 0xFFFF,
+        "xfrac": to_signed(int.from_bytes(data[4:8], "little") >> 16, 8),
         "raw": [int.from_bytes(data[4 * i : 4 * i + 4], "little") for i in range(8)],
     }
 
@@ -392,6 +459,14 @@ def unpack_a(data, n):
     return a
 
 
+def pack_b(vector):
+    return b"".join(int(v).to_bytes(2, "little", signed=True) for v in vector)
+
+
+def unpack_b(data, n):
+    return [int.from_bytes(data[2 * i : 2 * i + 2], "little", signed=True) for i in range(n)]
+
+
 class Job:
     def __init__(self, desc, status, result, writes):
         self.desc = desc
@@ -403,8 +478,9 @@ class Job:
         r = self.result
         if r is None:
             return record_words(phase, self.status, False, 0, 0, self.desc.user_tag)
+        xfrac = r.xfrac if self.desc.opcode == 1 else 0
         return record_words(
-            phase, self.status, r.sat, r.fail_col, r.lfrac, self.desc.user_tag
+            phase, self.status, r.sat, r.fail_col, r.lfrac, self.desc.user_tag, xfrac
         )
 
 
@@ -433,6 +509,17 @@ def run_job(desc, read_memory, win_base, win_limit, epsilon, read_error=False,
         address = desc.l_addr + recip_offset(n) + 4 * j
         for b, value in enumerate(result.recip_word(j).to_bytes(4, "little")):
             writes[address + b] = value
+    if desc.opcode == 1:
+        result.xfrac = xfrac_of(result.shift, desc.afrac, desc.bfrac)
+        if result.status == DONE:
+            b_vectors = [unpack_b(read_memory(desc.b_addr + 32 * k, 2 * n), n)
+                         for k in range(desc.nrhs)]
+            for k, x in enumerate(solve(result, b_vectors, desc.bfrac)):
+                for i, value in enumerate(x):
+                    address = desc.b_addr + 32 * k + 2 * i
+                    data = int(value).to_bytes(2, "little", signed=True)
+                    writes[address] = data[0]
+                    writes[address + 1] = data[1]
     status = WRITE_ERR if write_error else result.status
     return Job(desc, status, result, writes)
 

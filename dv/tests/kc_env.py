@@ -544,8 +544,7 @@ class Env:
             if address != expected:
                 self.error(f"record write 0x{address:08x} out of ring order, expected 0x{expected:08x}")
             self.record_next[client] = (address - ring[0] + BEAT) % (ring[1] - ring[0]) // BEAT
-            job = self.job_ranges.get(address)
-            if job is not None:
+            for job in self.job_ranges.get(address, ()):
                 pending = self.monitor.outstanding_writes(*job)
                 if pending:
                     self.error(
@@ -554,7 +553,7 @@ class Env:
                     )
                 start, stop = job[0] - MEM_BASE, job[1] - MEM_BASE
                 if self.memory.data[start:stop] != self.expected[start:stop]:
-                    self.error(f"record 0x{address:08x} issued before its L data was complete")
+                    self.error(f"record 0x{address:08x} issued before its data was complete")
         elif awid != 0:
             self.error(f"write 0x{address:08x} on id {awid}")
 
@@ -691,8 +690,12 @@ class Client:
             env.forbid(desc.l_addr, desc.l_addr + km.l_bytes(n), f"L of bad entry {index}")
             if env.memory.contains(desc.a_addr):
                 env.forbid(desc.a_addr, desc.a_addr + km.a_bytes(n), f"A of bad entry {index}")
+            if desc.opcode == 1 and env.memory.contains(desc.b_addr):
+                env.forbid(desc.b_addr, desc.b_addr + 32 * min(desc.nrhs, 4), f"B of bad entry {index}")
         else:
-            env.job_ranges[address] = (desc.l_addr, desc.l_addr + km.l_bytes(desc.order))
+            env.job_ranges[address] = [(desc.l_addr, desc.l_addr + km.l_bytes(desc.order))]
+            if desc.opcode == 1:
+                env.job_ranges[address].append((desc.b_addr, desc.b_addr + km.b_bytes(desc)))
         self.pending.append((index, address, record, job))
         self.tail = self.ring.fetch
         return job
@@ -777,6 +780,11 @@ def check_job_memory(env, job, label):
             env.error(
                 f"{label}order {n}: reciprocal {j} = 0x{seen:08x}, expected 0x{r.recip_word(j):08x}"
             )
+            return
+    for k, x in enumerate(r.solutions):
+        seen = km.unpack_b(env.memory.read(desc.b_addr + 32 * k, 2 * n), n)
+        if seen != list(x):
+            env.error(f"{label}order {n}: solution {k} = {seen}, expected {list(x)}")
             return
 
 

@@ -73,3 +73,45 @@ def random_fields(rng):
         "extra_word1": int(rng.integers(0, 1 << 16)) << 16,
         "spare": tuple(int(v) for v in rng.integers(0, 1 << 32, 3)),
     }
+
+
+def spd_with_condition(rng, n, condition, diagonal_max=None, tries=50):
+    """INT16 SPD matrix with 2-norm condition number at most condition, or None."""
+    for _ in range(tries):
+        top = diagonal_max or int(2 ** rng.uniform(10.0, 15.0))
+        q, _ = np.linalg.qr(rng.standard_normal((n, n)))
+        spectrum = np.exp(rng.uniform(np.log(1.0 / condition), 0.0, n))
+        spectrum[0] = 1.0
+        if n > 1:
+            spectrum[-1] = 1.0 / condition
+        m = (q * spectrum) @ q.T
+        m *= min(top, 32767) / np.max(np.diag(m))
+        a = np.clip(np.round(m), -32768, 32767).astype(np.int64)
+        a = np.tril(a) + np.tril(a, -1).T
+        eig = np.linalg.eigvalsh(a.astype(np.float64))
+        if eig.min() > 0.25 and eig.max() / eig.min() <= condition:
+            return a
+    return None
+
+
+def solve_bound(l_out, lfrac, b, bfrac, xfrac, shift, afrac, x_out):
+    """Deviation of x_out from the float64 solve on the returned L, and its allowed bound in LSB."""
+    from scipy.linalg import solve_triangular
+
+    n = len(b)
+    l_real = np.tril(np.asarray(l_out, dtype=np.float64)[:n, :n]) * 2.0**-lfrac
+    b_real = np.asarray(b, dtype=np.float64) * 2.0**-bfrac
+    y = solve_triangular(l_real, b_real, lower=True)
+    x = solve_triangular(l_real.T, y, lower=False)
+    half = 2.0 ** -(lfrac + 1)
+    diag = np.diag(l_real)
+    spread = np.tril(np.full((n, n), half))
+    spread[np.diag_indices(n)] = half + 2.0**-14 * diag
+    step_y = 0.625 * 2.0 ** -(bfrac + shift - afrac // 2 - 4)
+    step_x = 0.625 * 2.0 ** -(xfrac + 4)
+    inverse = np.abs(solve_triangular(l_real, np.eye(n), lower=True))
+    grow_y = inverse @ (spread @ np.abs(y) + diag * step_y)
+    grow_x = inverse.T @ (grow_y + spread.T @ np.abs(x) + diag * step_x)
+    bound = 2.0**xfrac * grow_x + 1.0
+    error = np.abs(np.asarray(x_out, dtype=np.float64) - 2.0**xfrac * x)
+    return error, bound
