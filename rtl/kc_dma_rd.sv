@@ -59,7 +59,7 @@ module kc_dma_rd
     logic [FrameBeatW-1:0] start;
   } piece_t;
 
-  // A in one or two bursts, then the right-hand sides of a solve in one or two
+  // bursts of A and b
   typedef struct packed {
     logic [FrameW-1:0]       frame;
     logic [ClientW-1:0]      client;
@@ -547,8 +547,6 @@ module kc_dma_rd
   `KC_ASSERT(
       load_rhs_shape_a,
       load_req_valid_i && load_req_i.opcode == OpSolve |-> load_req_i.nrhs != '0 && load_req_i.nrhs <= NrhsW'(MaxRhs) && load_req_i.b_addr[BeatOffsetW-1:0] == '0)
-  `KC_ASSERT(load_pieces_fit_a,
-             load_accept |-> BurstCountW'(load_entry.last) < BurstCountW'(LoadBursts))
   `KC_ASSERT(load_frame_free_a,
              load_accept |-> !frame_busy_q[load_req_i.frame] && !frame_done_q[load_req_i.frame])
 

@@ -201,7 +201,7 @@ module kc_dma_wr
       end
     endcase
     beat_op.write.addr = {beat_job.l_line + LineW'(beat_line), ByteOffW'(0)};
-    // solution k goes over right-hand side k
+    // solution beats
     if (beat_q.kind == WbSolution) begin
       beat_op.write.addr = {beat_job.b_line + LineW'(beat_q.row), ByteOffW'(0)};
       beat_op.write.strb = solution_strb;

@@ -63,7 +63,7 @@ module kc_dma_xfer
   // a landing write owns its ram for the cycle, so a read of the same ram slips
   assign rd_blocked = land_wr_valid_i && land_ram == rd_ram;
   assign rd_issue   = state_q == Read && !rd_blocked;
-  // a solve goes on from the last beat of A to the right-hand sides at RhsFrameBeat
+  // a solve jumps from the last beat of A to RhsFrameBeat
   assign a_last     = !rhs_part_q && AxiLenW'(rd_beat_q) == last_beat_q;
   assign rd_last    = rhs_part_q ? rd_beat_q == rhs_last_q : a_last && req_q.opcode != OpSolve;
 

@@ -107,8 +107,7 @@ module kc_dot_array
     end
   end
 
-  // solve operands: unit k takes right-hand side k, its 16-lane sum lands on row 8 + k.
-  // forward steps dot row i of L, back steps dot column i below the diagonal
+  // solve operands, the sum of unit k lands on row 8 + k
   logic issue_solve;
   logic issue_back;
   logic [MaxRhs-1:0][MaxOrder-1:0][ElemW-1:0] rhs_vector;
@@ -346,7 +345,7 @@ module kc_dot_array
   assign next_col = last_col + IdxW'(1);
   assign pivot_due_d = !last_solve && (({1'b0, last_col} + OrderW'(1)) < last_order);
 
-  // a solve step puts right-hand side k on rows 2k and 2k + 1, the mask picks the element
+  // solve step output
   always_comb begin
     for (int rhs = 0; rhs < MaxRhs; rhs++) begin
       rhs_live[rhs] = NrhsW'(rhs) < last_nrhs;

@@ -269,7 +269,7 @@ package kc_pkg;
     kc_recip_t value;
   } kc_recip_wr_t;
 
-  // what an issue or a scale command works on
+  // issue and scale kinds
   typedef enum logic [1:0] {
     StepFactor  = 2'd0,
     StepForward = 2'd1,

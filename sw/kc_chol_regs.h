@@ -130,6 +130,10 @@
 /* record word 1 */
 #define KC_REC_USER_TAG_MASK      0x0000FFFFu
 #define KC_REC_USER_TAG_OF(w1)    ((w1) & KC_REC_USER_TAG_MASK)
+#define KC_REC_XFRAC_SHIFT        16
+#define KC_REC_XFRAC_MASK         0x00FF0000u
+#define KC_REC_XFRAC_OF(w1)       ((int8_t)(((w1) & KC_REC_XFRAC_MASK) >> KC_REC_XFRAC_SHIFT))
+#define KC_MAX_RHS                4u
 
 #define KC_ST_DONE                0u
 #define KC_ST_NOT_PD              1u
