@@ -1,9 +1,9 @@
 `include "kc_assert.svh"
 
 module kc_fifo #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -53,5 +53,9 @@ module kc_fifo #(
 
   `KC_ASSERT(fifo_count_range_a, count_q <= CountW'(Depth))
   `KC_ASSERT(fifo_pop_data_stable_a, pop_valid_o && !pop_ready_i |=> $stable(pop_data_o))
+  `KC_ASSERT(
+      fifo_ptr_count_a,
+      ((count_q == '0) || (count_q == CountW'(Depth))) ? (wr_ptr_q == rd_ptr_q) : (int'(count_q) == int'(wr_ptr_q) - int'(rd_ptr_q) + ((wr_ptr_q < rd_ptr_q) ? int'(Depth) : 0)))
+  `KC_ASSERT(fifo_push_stored_a, push |=> mem_q[$past(wr_ptr_q)] === $past(push_data_i))
 
 endmodule

@@ -620,6 +620,10 @@ module kc_sched
   `KC_ASSERT(frame_alloc_free_a,
              dispatch && needs_frame |-> frame_state_q[alloc_frame] == FrameFree)
   `KC_ASSERT(bind_frame_loaded_a, bind_go |-> frame_state_q[bind_frame] == FrameLoaded)
+  `KC_ASSERT(
+      bind_slot_free_a,
+      bind_go |-> slot_free_q[bind_slot] || (slot_done_valid_i && (slot_done_i.slot == bind_slot)))
+  `KC_ASSERT(xfer_slot_held_a, xfer_req_valid_o |-> !slot_free_q[xfer_req_o.slot])
   `KC_ASSERT(order_push_room_a, dispatch |-> order_push_ready[winner])
   `KC_ASSERT(free_count_a, free_tags == free_count_q && issued_total == held_total)
 

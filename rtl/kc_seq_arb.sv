@@ -161,6 +161,21 @@ module kc_seq_arb
   `KC_ASSERT(arb_grant_onehot_a, grant_valid_o |-> $onehot(grant_onehot))
   `KC_ASSERT(arb_grant_requested_a, grant_valid_o |-> cand_i[grant_slot_o])
   `KC_ASSERT_KNOWN(arb_grant_known_a, grant_valid_o)
+
+  // age order among slots that keep waiting
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_age_check
+    `KC_ASSERT(
+        arb_aged_first_a,
+        cand_i[slot] && waiting_q[slot] && (age_q[slot] == AgeW'(IssueAgeLimit)) |-> aged_grant)
+    for (genvar other = 0; other < NumSlots; other++) begin : g_pair
+      if (other != slot) begin : g_distinct
+        `KC_ASSERT(arb_order_a,
+                   cand_i[slot] && waiting_q[slot] && cand_i[other] && waiting_q[other] |->
+                   older_q[slot][other] != older_q[other][slot])
+      end
+    end
+  end
+
   `KC_COVER(arb_aged_grant_c, grant_valid_o && aged_grant)
   `KC_COVER(arb_new_round_c, grant_valid_o && new_round && client_request != '0)
 

@@ -73,6 +73,8 @@ module kc_seq_fifo2 #(
   `KC_ASSERT(
       fifo2_banks_balanced_a,
       (bank_count[0] == bank_count[1]) || (bank_count[0] == bank_count[1] + BankCountW'(1)) || (bank_count[1] == bank_count[0] + BankCountW'(1)))
+  `KC_ASSERT(fifo2_bank_turn_a, (bank_count[0] == bank_count[1]) == (wr_bank_q == rd_bank_q))
+  `KC_ASSERT(fifo2_read_bank_ahead_a, bank_count[rd_bank_q] >= bank_count[~rd_bank_q])
   `KC_ASSERT(fifo2_pop_stable_a, pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(pop_data_o))
 
 endmodule
