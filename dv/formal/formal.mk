@@ -1,0 +1,27 @@
+FORMAL_SRC := $(CURDIR)/dv/formal
+FORMAL_DIR ?= $(BUILD)/formal
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 540
+FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.bmc kc_seq.bmc
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal:
+	@mkdir -p $(FORMAL_DIR) && rm -f $(FORMAL_DIR)/*.result
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@! grep -L ' PASS ' $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS))) | grep -q .
+
+# a proof name is the .sby file, then the task after a dot
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@name=$*; file=$${name%%.*}; task=$${name#$$file}; task=$${task#.}; start=$$(date +%s); \
+	  cd $(FORMAL_SRC) && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* $$file.sby $$task \
+	    > $(FORMAL_DIR)/$*.log 2>&1; \
+	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*/status 2>/dev/null); \
+	  [ -n "$$status" ] || status=TIMEOUT; \
+	  mode=$$(sed -n 's/^mode //p' $(FORMAL_DIR)/$*/config.sby); \
+	  depth=$$(sed -n 's/^depth //p' $(FORMAL_DIR)/$*/config.sby); \
+	  [ "$$mode" = bmc ] || depth=unbounded; \
+	  printf '%-20s %-6s %-10s %-5s %5ss\n' $* $$mode $$depth $$status $$(( $$(date +%s) - start )) \
+	    > $(FORMAL_DIR)/$*.result

@@ -1,0 +1,23 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang kc_pkg.sv kc_fifo.sv kc_sched.sv kc_sched_formal.sv --top kc_sched_formal
+prep -top kc_sched_formal
+
+[files]
+../../rtl/kc_pkg.sv
+../../rtl/kc_assert.svh
+../../rtl/kc_fifo.sv
+../../rtl/kc_sched.sv
+kc_sched_formal.sv

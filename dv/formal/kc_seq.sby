@@ -1,0 +1,26 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 13
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
+prep -top kc_seq_formal
+
+[files]
+../../rtl/kc_pkg.sv
+../../rtl/kc_assert.svh
+../../rtl/kc_fifo.sv
+../../rtl/kc_seq_fifo2.sv
+../../rtl/kc_seq_arb.sv
+../../rtl/kc_seq_capture.sv
+../../rtl/kc_seq.sv
+kc_seq_formal.sv

@@ -1,0 +1,19 @@
+[tasks]
+prove
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000
+prep -top kc_seq_arb_formal
+
+[files]
+../../rtl/kc_pkg.sv
+../../rtl/kc_assert.svh
+../../rtl/kc_seq_arb.sv
+kc_seq_arb_formal.sv
