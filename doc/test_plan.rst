@@ -386,10 +386,9 @@ descriptor into every free ring entry and writes ``TAIL``. Each job has its
 own buffer for A and L, which is reused once ``HEAD`` has passed its record.
 The buffers take 1 KiB, or 640 bytes in the fairness and latency tests, which
 keep more jobs in flight. The feeder and the test share one lock for register
-accesses. Loaded matrices come
-from ``good_spd`` of ``dv/tests/kc_stimulus.py``, with orders drawn uniformly
-from the stated range and a generator seeded with the pair (test seed,
-client).
+accesses. Loaded matrices come from ``good_spd`` of
+``dv/tests/kc_stimulus.py``, with orders drawn uniformly from the stated range
+and a generator seeded with the pair (test seed, client).
 
 Conditioned matrices
 ~~~~~~~~~~~~~~~~~~~~
@@ -421,7 +420,8 @@ passes a record, L is read back and compared with
 ``numpy.linalg.cholesky(A / 2^AFRAC) * 2^LFRAC`` of the same INT16 input,
 with ``LFRAC`` from the record. A matrix misses when any element of the lower
 triangle differs by more than 2 LSB. Every miss is printed with its order,
-``AFRAC``, condition number and worst element.
+``AFRAC``, condition number and worst element, and the median and largest
+condition number of the set are printed with the result.
 
 ``test_write_stalls_full_load`` loads all four clients (weights 3, 1, 2 and 1,
 rings of 16) with 30 jobs each of order 1 to 16. On top of the standard
@@ -441,9 +441,9 @@ seen by the feeder in the window is printed with it.
 one order-16 matrix with ``AFRAC`` 0. The job is first timed with the engine
 otherwise idle, which gives the reference. Clients 0 to 2 (weights 4, 2 and 1,
 rings of 64, orders 4 to 16) are then loaded. After 1,500 cycles the job is
-injected at ten phases. Phase k waits for the next record of client 0 and
-then for 23k cycles before the doorbell, and each injection waits for the
-previous one to retire. The load is then drained and each loaded ring is
+injected at ten phases. Phase k (0 to 9) waits for the next record of
+client 0 and then for 23 times k cycles before the doorbell, and each
+injection waits for the previous one to retire. The load is then drained and each loaded ring is
 refilled with an order-16 job followed by order-1 jobs, which the feeder keeps
 topping up. The job is injected once more as soon as the order-16 job of
 every loaded client has entered a slot, while the order-1 jobs wait behind
