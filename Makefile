@@ -13,7 +13,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-top test-random-init test-clients perf-batch accuracy fairness latency test-solve
+	test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 all: lint test elab
 
@@ -34,7 +34,7 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-random-init test-clients perf-batch accuracy fairness latency test-solve
+test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
