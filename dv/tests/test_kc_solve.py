@@ -226,15 +226,15 @@ async def slot_time(env, client, allocator, rhs_allocator, solve, tag):
         desc = place_solve(env, allocator, rhs_allocator, rng, a, 0, tag, 4, 0)
     else:
         desc = st.place(env, allocator, a, 0, tag)
-    seq = dut.u_kc_chol.u_seq
+    top = dut.u_kc_chol
     client.post(desc)
     await client.ring_doorbell()
     begin = None
     while True:
         await RisingEdge(dut.clk)
-        if begin is None and value_of(seq.slot_start_valid_i) and value_of(seq.slot_start_ready_o):
+        if begin is None and value_of(top.slot_start_valid) and value_of(top.slot_start_ready):
             begin = cycle_now()
-        if begin is not None and value_of(seq.slot_done_valid_o):
+        if begin is not None and value_of(top.slot_done_valid):
             end = cycle_now()
             break
     await client.collect(2000)
