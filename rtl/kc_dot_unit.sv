@@ -7,7 +7,6 @@ module kc_dot_unit
     localparam int unsigned Halves    = 2,
     localparam int unsigned HalfLanes = NumLanes / Halves,
     localparam int unsigned ProdW     = 2 * ElemW,
-    localparam int unsigned HalfSumW  = ProdW + $clog2(HalfLanes),
     localparam int unsigned SumW      = ProdW + $clog2(NumLanes)
 ) (
     input  logic                                  clk_i,
@@ -22,15 +21,24 @@ module kc_dot_unit
 );
 
   localparam int unsigned Stages = 4;
+  localparam int unsigned LowW = ElemW / 2;
+  localparam int unsigned PartW = ElemW + LowW;
+  localparam int unsigned PartSumW = PartW + $clog2(HalfLanes);
 
   logic [Stages-1:0] valid_q;
   logic [Stages-2:0] dual_q;
   logic [NumLanes-1:0][ElemW-1:0] row_q;
   logic [NumLanes-1:0][ElemW-1:0] bcast_q;
-  logic signed [ProdW-1:0] prod_d[NumLanes];
-  logic signed [ProdW-1:0] prod_q[NumLanes];
-  logic signed [HalfSumW-1:0] half_d[Halves];
-  logic signed [HalfSumW-1:0] half_q[Halves];
+  logic signed [PartW-1:0] prod_low_d[NumLanes];
+  logic signed [PartW-1:0] prod_high_d[NumLanes];
+  logic signed [PartW-1:0] prod_low_q[NumLanes];
+  logic signed [PartW-1:0] prod_high_q[NumLanes];
+  logic signed [PartSumW-1:0] part_low_d[Halves];
+  logic signed [PartSumW-1:0] part_high_d[Halves];
+  logic signed [PartSumW-1:0] part_low_q[Halves];
+  logic signed [PartSumW-1:0] part_high_q[Halves];
+  logic signed [PartSumW-1:0] join_low;
+  logic signed [PartSumW-1:0] join_high;
   logic signed [SumW-1:0] sum_lo_q;
   logic signed [SumW-1:0] sum_hi_q;
 
@@ -52,42 +60,53 @@ module kc_dot_unit
     end
   end
 
-  // multiply
+  // split products, low half unsigned
+  // A whole 20x20 product misses the clock at the slow corner, so each lane multiplies
+  // by the two halves of the broadcast element. The halves are rejoined in the last stage.
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      prod_d[lane] = $signed(row_q[lane]) * $signed(bcast_q[lane]);
+      prod_low_d[lane]  = $signed(row_q[lane]) * $signed({1'b0, bcast_q[lane][LowW-1:0]});
+      prod_high_d[lane] = $signed(row_q[lane]) * $signed(bcast_q[lane][ElemW-1:LowW]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      prod_q <= prod_d;
-      dual_q[1] <= dual_q[0];
+      prod_low_q  <= prod_low_d;
+      prod_high_q <= prod_high_d;
+      dual_q[1]   <= dual_q[0];
     end
   end
 
-  // half sums
+  // partial sums per half
   always_comb begin
-    for (int half = 0; half < Halves; half++) begin
-      half_d[half] = '0;
+    for (int side = 0; side < Halves; side++) begin
+      part_low_d[side]  = '0;
+      part_high_d[side] = '0;
       for (int lane = 0; lane < HalfLanes; lane++) begin
-        half_d[half] = half_d[half] + HalfSumW'(prod_q[half*HalfLanes+lane]);
+        part_low_d[side]  = part_low_d[side] + PartSumW'(prod_low_q[side*HalfLanes+lane]);
+        part_high_d[side] = part_high_d[side] + PartSumW'(prod_high_q[side*HalfLanes+lane]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      half_q <= half_d;
-      dual_q[2] <= dual_q[1];
+      part_low_q  <= part_low_d;
+      part_high_q <= part_high_d;
+      dual_q[2]   <= dual_q[1];
     end
   end
 
   // join halves for a 16-lane dot
+  assign join_low  = dual_q[2] ? part_low_q[0] : '0;
+  assign join_high = dual_q[2] ? part_high_q[0] : '0;
+
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      sum_lo_q <= SumW'(half_q[0]);
-      sum_hi_q <= dual_q[2] ? SumW'(half_q[0]) + SumW'(half_q[1]) : SumW'(half_q[1]);
+      sum_lo_q <= (SumW'(part_high_q[0]) <<< LowW) + SumW'(part_low_q[0]);
+      sum_hi_q <= (SumW'(part_high_q[1]) <<< LowW) + SumW'(part_low_q[1]) +
+          (SumW'(join_high) <<< LowW) + SumW'(join_low);
     end
   end
 
