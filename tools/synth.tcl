@@ -36,8 +36,8 @@ read_rtl -top $top -include rtl -define KC_RAM_MACROS $sources
 set_design_rules -same_polarity
 set_thread_count 8
 
-# Aim 5% past the clock so that layout keeps positive slack at the slow corner.
-set_layout_estimate -figures {derate 0.05}
+# Aim 10% past the clock, because the estimate counts high-fanout buffering that the netlist does not have yet.
+set_layout_estimate -figures {derate 0.10}
 
 read_sdc syn/kc_chol.sdc
 synthesize -stages $out_dir/stages
