@@ -17,7 +17,7 @@ are package parameters of ``kc_pkg``.
    +-------v--------+  descriptors   +-----------------------v------+---+
    |    kc_regs     |<-------------->|             kc_dma             |
    | rings, queues, |                | kc_dma_rd   kc_dma_xfer  kc_dma_wr
-   | irq, windows   |                | contexts    landing RAMs  rows, records
+   | irq, windows   |                | contexts    landing RAMs  lines, records
    +-------+--------+                +----+-----------+--------^-------+
            | parsed jobs                  |load done  |slot     | writeback
    +-------v--------+  loads, transfers   |           |writes   | beats
@@ -65,7 +65,7 @@ Units
        of a frame into a slot through the triangle unpacker, largest-diagonal
        tracking
    * - ``kc_dma_wr``
-     - L row, reciprocal and record writes, in-order data response queue, job
+     - L line, reciprocal, solution and record writes, in-order data response queue, job
        write completion, record acknowledgement
    * - ``kc_slot_store``
      - Eight row banks holding 16 slots of 16 rows of 20-bit elements, one read
@@ -73,7 +73,7 @@ Units
        reciprocal store
    * - ``kc_seq``
      - Per-slot column scoreboard, weighted issue arbiter, pivot compare, scale
-       commands, row capture and writeback beats, slot release
+       commands, line capture and writeback beats, slot release
    * - ``kc_dot_array``
      - Eight 16-lane dot units, residual buffer, 16 scale lanes, pivot finish
    * - ``kc_rsqrt``
@@ -109,20 +109,55 @@ write it back to the slot and finish the next pivot ``d_(j+1)``, which returns
 to the sequencer for its compare. The chain from one reciprocal to the next is
 about 16 cycles, and up to 16 slots fill it.
 
-Each issue read also captures the row that the previous column completed.
-After the last column a capture read takes the final rows, the reciprocal
-store is read, and the sequencer queues the rows, the reciprocal words and an
-end marker to the write side before it releases the slot. The slot can be
-bound again in the next cycle, because nothing of the old job remains inside
-the compute pipeline.
+Packed L leaves the block in 32-byte lines, and every line is written once.
+Line b holds bytes 32b to 32b+31 of packed L, and lane e of the line is element
+(i, k) with ``i(i+1)/2 + k = 16b + e``. When column j-1 has been written, rows
+0 to j-1 are final and so are bytes 0 to ``j(j+1) - 1``. Each issue read
+therefore also captures the next line if it has become whole. A row adds at
+most 32 bytes, so one issue finds at most one new line. The line is taken from
+the rows of the read by fixed wiring and a multiplexer over b, and it is
+registered before the INT16 rounding. The sequencer keeps a count of the lines
+written for each slot, and the count is the index of the next line.
 
-The write side turns each captured row into one or two single-beat writes with
-byte strobes over the row's own bytes. Data write responses are matched to
-jobs through an in-order queue in which the end marker of a job follows its
-last write, so a job's writes are complete when its marker reaches the head.
-The scheduler then requests the record. Records of a client leave in ring
-order on the client's own AXI ID, and the ring engine advances ``HEAD`` for
-each record response.
+After the last column a final capture read takes every line not yet written,
+up to three, of which the last can be partial. The reciprocal store is read
+next, and the sequencer queues the lines, the reciprocal words and an end
+marker to the write side before it releases the slot. A job that fails its
+pivot at column j makes the same final read over rows 0 to j-1, and its last
+line stops at byte ``j(j+1)``. It writes no reciprocals. The slot can be bound
+again in the next cycle, because nothing of the old job remains inside the
+compute pipeline.
+
+The writeback queue accepts two beats per cycle. A read that yields three
+lines pushes the third one in the following cycle, so the sequencer leaves
+only one push lane to the grant after such a read. Room in the queue is
+reserved when a read or a tail beat is granted.
+
+Every beat other than the end marker becomes one single-beat write on
+``AWID`` 0. Its strobes cover bytes 0 to c-1 of the beat, where c is the byte
+count carried in the beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Address
+     - Byte count
+   * - Line b of L
+     - ``L_ADDR + 32b``
+     - 32, or the bytes of L left in a last partial line
+   * - Reciprocals 0 to 7, and 8 to 15
+     - ``L_ADDR + R``, and ``L_ADDR + R + 32``
+     - 4 per diagonal element in the beat
+   * - Solution k
+     - ``B_ADDR + 32k``
+     - 2n for order n
+
+Data write responses are matched to jobs through an in-order queue in which
+the end marker of a job follows its last write, so a job's writes are
+complete when its marker reaches the head. The scheduler then requests the
+record. Records of a client leave in ring order on the client's own AXI ID,
+and the ring engine advances ``HEAD`` for each record response.
 
 Unit interfaces
 ---------------
@@ -181,7 +216,7 @@ the receiver always accepts.
    * - ``wb``
      - sequencer, DMA
      - valid/ready
-     - Rows, reciprocal words and one end marker per job
+     - Lines of L, reciprocal words, solutions and one end marker per job
    * - ``slot_done``, ``wr_done``
      - sequencer, DMA, scheduler
      - event

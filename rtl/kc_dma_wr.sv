@@ -53,12 +53,11 @@ module kc_dma_wr
 
   localparam int unsigned ByteOffW = $clog2(BeatBytes);
   localparam int unsigned LineW = AddrW - ByteOffW;
-  localparam int unsigned ElemBytes = AW / 8;
+  localparam int unsigned ByteCountW = ByteOffW + 1;
   localparam int unsigned WordBytes = 4;
   localparam int unsigned AreaBytes = MaxOrder * (MaxOrder + 1) + WordBytes * MaxOrder;
   localparam int unsigned AreaLines = (AreaBytes + BeatBytes - 1) / BeatBytes;
   localparam int unsigned LineIdxW = $clog2(AreaLines);
-  localparam int unsigned RowOffW = $clog2(MaxOrder * (MaxOrder - 1) + 1);
   localparam int unsigned WordsPerBeat = BeatBytes / WordBytes;
   localparam int unsigned RespCountW = $clog2(WrOutstanding + 1);
   localparam int unsigned RecCountW = RespCountW + 1;
@@ -92,28 +91,6 @@ module kc_dma_wr
     logic [TagW-1:0] tag;
   } resp_entry_t;
 
-  // packed triangle row tables
-  function automatic logic [MaxOrder-1:0][RowOffW-1:0] row_offsets();
-    for (int i = 0; i < MaxOrder; i++) row_offsets[i] = RowOffW'(i * (i + 1));
-  endfunction
-
-  function automatic logic [MaxOrder-1:0][StrbW-1:0] row_length_masks();
-    for (int i = 0; i < MaxOrder; i++) begin
-      row_length_masks[i] = '0;
-      for (int b = 0; b < ElemBytes * (i + 1); b++) row_length_masks[i][b] = 1'b1;
-    end
-  endfunction
-
-  function automatic logic [MaxOrder-1:0] row_spills();
-    for (int i = 0; i < MaxOrder; i++) begin
-      row_spills[i] = ((i * (i + 1)) % BeatBytes) + ElemBytes * (i + 1) > BeatBytes;
-    end
-  endfunction
-
-  localparam logic [MaxOrder-1:0][RowOffW-1:0] RowOffset = row_offsets();
-  localparam logic [MaxOrder-1:0][StrbW-1:0] RowLengthMask = row_length_masks();
-  localparam logic [MaxOrder-1:0] RowSpill = row_spills();
-
   // job table
   job_entry_t [NumTags-1:0] job_q;
 
@@ -134,39 +111,18 @@ module kc_dma_wr
   kc_wb_t beat_q;
   logic beat_valid_q;
   logic beat_valid_d;
-  logic second_q;
-  logic second_d;
   job_entry_t beat_job;
-
-  logic [RowOffW-1:0] row_offset;
-  logic [ByteOffW-1:0] row_byte;
-  logic [2*DataW-1:0] row_data;
-  logic [2*StrbW-1:0] row_strb;
-  logic [StrbW-1:0] recip_lo_strb;
-  logic [StrbW-1:0] recip_hi_strb;
-  logic [StrbW-1:0] solution_strb;
-
+  logic [StrbW-1:0] beat_strb;
   logic [LineIdxW-1:0] beat_line;
-  logic more_ops;
   data_op_t beat_op;
   logic beat_move;
-  logic beat_finish;
 
   // tags past NumTags never arrive, the guard gives those reads a defined value
-  assign beat_job   = (beat_q.tag < TagW'(NumTags)) ? job_q[beat_q.tag] : '0;
-
-  assign row_offset = RowOffset[beat_q.row];
-  assign row_byte   = row_offset[ByteOffW-1:0];
-  assign row_data   = {{DataW{1'b0}}, beat_q.data} << {row_byte, 3'b000};
-  assign row_strb   = {{StrbW{1'b0}}, RowLengthMask[beat_q.row]} << row_byte;
+  assign beat_job = (beat_q.tag < TagW'(NumTags)) ? job_q[beat_q.tag] : '0;
 
   always_comb begin
-    for (int w = 0; w < WordsPerBeat; w++) begin
-      recip_lo_strb[w*WordBytes+:WordBytes] = {WordBytes{OrderW'(w) < beat_job.order}};
-      recip_hi_strb[w*WordBytes+:WordBytes] = {WordBytes{OrderW'(w + WordsPerBeat) < beat_job.order}};
-    end
-    for (int e = 0; e < MaxOrder; e++) begin
-      solution_strb[e*ElemBytes+:ElemBytes] = {ElemBytes{OrderW'(e) < beat_job.order}};
+    for (int b = 0; b < StrbW; b++) begin
+      beat_strb[b] = ByteCountW'(b) < beat_q.bytes;
     end
   end
 
@@ -176,22 +132,17 @@ module kc_dma_wr
     beat_op.write.client = beat_job.client;
     beat_op.write.tag = beat_q.tag;
     beat_op.write.data = beat_q.data;
+    beat_op.write.strb = beat_strb;
     beat_line = '0;
-    more_ops = 1'b0;
     unique case (beat_q.kind)
-      WbRow: begin
-        beat_line = LineIdxW'(row_offset >> ByteOffW) + LineIdxW'(second_q);
-        beat_op.write.data = second_q ? row_data[DataW+:DataW] : row_data[DataW-1:0];
-        beat_op.write.strb = second_q ? row_strb[StrbW+:StrbW] : row_strb[StrbW-1:0];
-        more_ops = RowSpill[beat_q.row] && !second_q;
+      WbLine: begin
+        beat_line = LineIdxW'(beat_q.index);
       end
       WbRecipLo: begin
         beat_line = beat_job.recip_line;
-        beat_op.write.strb = recip_lo_strb;
       end
       WbRecipHi: begin
         beat_line = beat_job.recip_line + LineIdxW'(1);
-        beat_op.write.strb = recip_hi_strb;
       end
       WbSolution: begin
         beat_line = '0;
@@ -201,10 +152,8 @@ module kc_dma_wr
       end
     endcase
     beat_op.write.addr = {beat_job.l_line + LineW'(beat_line), ByteOffW'(0)};
-    // solution beats
     if (beat_q.kind == WbSolution) begin
-      beat_op.write.addr = {beat_job.b_line + LineW'(beat_q.row), ByteOffW'(0)};
-      beat_op.write.strb = solution_strb;
+      beat_op.write.addr = {beat_job.b_line + LineW'(beat_q.index), ByteOffW'(0)};
     end
   end
 
@@ -219,18 +168,14 @@ module kc_dma_wr
   logic issue_end;
 
   assign beat_move = beat_valid_q && issue_take;
-  assign beat_finish = beat_move && !more_ops;
-  assign wb_ready_o = !beat_valid_q || beat_finish;
+  assign wb_ready_o = !beat_valid_q || beat_move;
   assign beat_valid_d = wb_ready_o ? wb_valid_i : beat_valid_q;
-  assign second_d = beat_move ? more_ops : second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-      second_q <= 1'b0;
     end else begin
       beat_valid_q <= beat_valid_d;
-      second_q <= second_d;
     end
   end
 
@@ -524,13 +469,13 @@ module kc_dma_wr
       load_req_i.a_addr,
       load_req_i.b_addr[ByteOffW-1:0],
       beat_job.nrhs,
+      beat_job.order,
       load_req_i.l_addr[ByteOffW-1:0],
       wb_i.order,
       beat_q.order,
       m_axi_bresp_i[0],
       wq_count,
-      resp_count,
-      row_offset[RowOffW-1:ByteOffW]
+      resp_count
   };
 
 `ifndef SYNTHESIS
@@ -630,10 +575,15 @@ module kc_dma_wr
   `KC_ASSERT(load_l_addr_aligned_a,
              load_req_valid_i && load_req_ready_i |-> load_req_i.l_addr[ByteOffW-1:0] == '0)
   `KC_ASSERT(wb_tag_range_a, wb_valid_i |-> wb_i.tag < TagW'(NumTags))
-  `KC_ASSERT(wb_row_range_a, wb_valid_i && wb_i.kind == WbRow |-> OrderW'(wb_i.row) < wb_order)
+  `KC_ASSERT(
+      wb_line_range_a,
+      wb_valid_i && wb_i.kind == WbLine |-> (11'(wb_i.index) << ByteOffW) + 11'(wb_i.bytes) <= 11'(wb_order) * (11'(wb_order) + 11'd1))
+  `KC_ASSERT(
+      wb_bytes_range_a,
+      wb_valid_i && wb_i.kind != WbEnd |-> wb_i.bytes != '0 && wb_i.bytes <= ByteCountW'(BeatBytes))
   `KC_ASSERT(wb_order_match_a, wb_valid_i && wb_i.kind != WbEnd |-> wb_i.order == wb_order)
   `KC_ASSERT(wb_solution_rhs_a,
-             wb_valid_i && wb_i.kind == WbSolution |-> NrhsW'(wb_i.row) < job_q[wb_i.tag].nrhs)
+             wb_valid_i && wb_i.kind == WbSolution |-> NrhsW'(wb_i.index) < job_q[wb_i.tag].nrhs)
   `KC_ASSERT(wb_recip_hi_order_a,
              wb_valid_i && wb_i.kind == WbRecipHi |-> wb_order > OrderW'(WordsPerBeat))
 
@@ -651,7 +601,7 @@ module kc_dma_wr
   `KC_ASSERT(aw_owner_a, m_axi_awvalid_o && m_axi_awid_o == DataWrId |-> aw_owner_ok)
   `KC_ASSERT(w_strobes_in_job_a, m_axi_wvalid_o && wq_head.id == DataWrId |-> strobes_ok)
 
-  `KC_COVER(row_spill_c, beat_move && more_ops)
+  `KC_COVER(partial_line_c, beat_move && beat_q.kind == WbLine && !beat_strb[StrbW-1])
   `KC_COVER(solution_write_c, beat_move && beat_q.kind == WbSolution)
   `KC_COVER(data_refused_c, issue_refused)
   `KC_COVER(record_refused_c, rec_refuse_ack)

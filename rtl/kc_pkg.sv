@@ -328,7 +328,7 @@ package kc_pkg;
   } kc_col_done_t;
 
   typedef enum logic [2:0] {
-    WbRow = 3'd0,
+    WbLine = 3'd0,
     WbRecipLo = 3'd1,
     WbRecipHi = 3'd2,
     WbEnd = 3'd3,
@@ -339,7 +339,10 @@ package kc_pkg;
   typedef struct packed {
     logic [TagW-1:0] tag;
     kc_wb_kind_e kind;
-    logic [IdxW-1:0] row;
+    // line of packed L, or right-hand side of a solution
+    logic [IdxW-1:0] index;
+    // strobes cover bytes 0 to bytes-1
+    logic [$clog2(BeatBytes):0] bytes;
     logic [OrderW-1:0] order;
     logic [DataW-1:0] data;
   } kc_wb_t;

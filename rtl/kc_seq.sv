@@ -57,6 +57,8 @@ module kc_seq
   localparam int unsigned AlignBase = 38;
   localparam int unsigned EpsBase = 30;
   localparam int unsigned RecipHalf = MaxOrder / 2;
+  localparam int unsigned ByteOffW = $clog2(BeatBytes);
+  localparam int unsigned RowCounts = 1 << OrderW;
 
   typedef enum logic [3:0] {
     PhIdle,
@@ -78,6 +80,17 @@ module kc_seq
     logic signed [HalfExpW-1:0] half_exp;
   } root_hold_t;
 
+  // lines of packed L held whole, or at all, by the first r rows
+  function automatic logic [RowCounts-1:0][IdxW-1:0] line_counts(input bit partial);
+    line_counts = '0;
+    for (int rows = 0; rows <= MaxOrder; rows++) begin
+      line_counts[rows] = IdxW'((rows * (rows + 1) + (partial ? BeatBytes - 1 : 0)) >> ByteOffW);
+    end
+  endfunction
+
+  localparam logic [RowCounts-1:0][IdxW-1:0] FullLines = line_counts(1'b0);
+  localparam logic [RowCounts-1:0][IdxW-1:0] AllLines = line_counts(1'b1);
+
   function automatic logic [AccW-1:0] sat_acc(input logic [WideW-1:0] value);
     if (value[WideW-1:AccW-1] == '0 || value[WideW-1:AccW-1] == '1) return value[AccW-1:0];
     return value[WideW-1] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}};
@@ -94,6 +107,7 @@ module kc_seq
   logic [NumSlots-1:0][AccW-1:0] eps_al_q;
   logic [NumSlots-1:0][IdxW-1:0] next_col_q, next_col_d;
   logic [NumSlots-1:0][OrderW-1:0] written_q, written_d;
+  logic [NumSlots-1:0][IdxW-1:0] lines_q, lines_d;
   logic [NumSlots-1:0] pivot_ok_q, pivot_ok_d;
   logic [NumSlots-1:0] not_pd_q, not_pd_d;
   logic [NumSlots-1:0][IdxW-1:0] fail_col_q, fail_col_d;
@@ -264,9 +278,11 @@ module kc_seq
   // candidates for the read port and for the tail beats
   logic [CreditW-1:0] credit;
   logic [NumSlots-1:0] issue_ok, final_ok, npd_ok, step_ok, solution_ok, op_cand, tail_cand;
-  logic [NumSlots-1:0][1:0] op_beats;
-  logic [NumSlots-1:0][IdxW-1:0] op_row;
-  logic [1:0] op_budget;
+  logic [NumSlots-1:0][1:0] op_beats, op_lanes;
+  logic [NumSlots-1:0][IdxW-1:0] op_index;
+  logic [NumSlots-1:0][OrderW-1:0] op_rows;
+  logic [CreditW-1:0] op_room;
+  logic [1:0] lanes, op_lane_budget;
   logic tail_go;
   logic [NumSlots-1:0][ClientW-1:0] slot_client;
   logic [NumClients-1:0][WeightW-1:0] client_weight;
@@ -282,20 +298,20 @@ module kc_seq
       solution_ok[slot] = phase_q[slot] == PhSolution;
       tail_cand[slot] = (phase_q[slot] == PhRecipLo) || (phase_q[slot] == PhRecipHi) ||
           (phase_q[slot] == PhEnd);
-      if (final_ok[slot]) begin
-        op_beats[slot] = (order_q[slot] > OrderW'(1)) ? 2'd2 : 2'd1;
-        op_row[slot] = IdxW'(order_q[slot] - ((order_q[slot] > OrderW'(1)) ? OrderW'(2) :
-                                               OrderW'(1)));
-      end else if (step_ok[slot]) begin
+      // an issue emits the lines that are whole, the last read of a job every line left
+      op_index[slot] = lines_q[slot];
+      op_rows[slot] = final_ok[slot] ? order_q[slot] : OrderW'(next_col_q[slot]);
+      if (step_ok[slot]) begin
         op_beats[slot] = 2'd0;
-        op_row[slot]   = '0;
       end else if (solution_ok[slot]) begin
         op_beats[slot] = 2'd1;
-        op_row[slot]   = IdxW'({step_q[slot], 1'b0});
+        op_index[slot] = step_q[slot];
+      end else if (final_ok[slot] || npd_ok[slot]) begin
+        op_beats[slot] = 2'(AllLines[op_rows[slot]] - lines_q[slot]);
       end else begin
-        op_beats[slot] = (npd_ok[slot] || (next_col_q[slot] != '0)) ? 2'd1 : 2'd0;
-        op_row[slot]   = next_col_q[slot] - IdxW'(1);
+        op_beats[slot] = 2'(FullLines[op_rows[slot]] - lines_q[slot]);
       end
+      op_lanes[slot] = (op_beats[slot] == 2'd3) ? 2'd2 : op_beats[slot];
       slot_client[slot] = client_q[slot];
     end
     for (int client = 0; client < NumClients; client++) begin
@@ -303,16 +319,16 @@ module kc_seq
     end
   end
 
-  // a tail beat takes one lane, so the read then gets at most one
+  // a tail beat takes one push lane and one entry of room
   assign tail_go = (tail_cand != '0) && (credit != '0);
+  assign op_room = credit - CreditW'(tail_go);
+  assign op_lane_budget = lanes - 2'(tail_go);
+
   always_comb begin
-    if (credit >= CreditW'(2)) op_budget = tail_go ? 2'd1 : 2'd2;
-    else if (credit == CreditW'(1)) op_budget = tail_go ? 2'd0 : 2'd1;
-    else op_budget = 2'd0;
     for (int slot = 0; slot < NumSlots; slot++) begin
       op_cand[slot] = (issue_ok[slot] || final_ok[slot] || npd_ok[slot] || step_ok[slot] ||
                        solution_ok[slot]) &&
-          (op_beats[slot] <= op_budget);
+          (CreditW'(op_beats[slot]) <= op_room) && (op_lanes[slot] <= op_lane_budget);
     end
   end
 
@@ -369,7 +385,8 @@ module kc_seq
       .op_step_i       (!step_ok[op_slot] ? StepFactor : back_q[op_slot] ? StepBack : StepForward),
       .op_solution_i   (solution_ok[op_slot]),
       .op_col_i        (step_ok[op_slot] ? step_q[op_slot] : next_col_q[op_slot]),
-      .op_row_i        (op_row[op_slot]),
+      .op_index_i      (op_index[op_slot]),
+      .op_rows_i       (op_rows[op_slot]),
       .op_beats_i      (op_beats[op_slot]),
       .tail_valid_i    (tail_go),
       .tail_slot_i     (tail_slot),
@@ -380,6 +397,7 @@ module kc_seq
       .slot_afrac_i    (afrac_q),
       .slot_nrhs_i     (nrhs_q),
       .credit_o        (credit),
+      .lanes_o         (lanes),
       .rd_valid_o      (rd_valid_o),
       .rd_slot_o       (rd_slot_o),
       .rd_rows_i       (rd_rows_i),
@@ -404,6 +422,7 @@ module kc_seq
     end
     next_col_d = next_col_q;
     written_d = written_q;
+    lines_d = lines_q;
     pivot_ok_d = pivot_ok_q;
     not_pd_d = not_pd_q;
     fail_col_d = fail_col_q;
@@ -463,6 +482,9 @@ module kc_seq
 
     // read port grant
     if (op_grant) begin
+      if (!step_ok[op_slot] && !solution_ok[op_slot]) begin
+        lines_d[op_slot] = lines_q[op_slot] + IdxW'(op_beats[op_slot]);
+      end
       if (issue_ok[op_slot]) begin
         next_col_d[op_slot] = next_col_q[op_slot] + IdxW'(1);
         pivot_ok_d[op_slot] = 1'b0;
@@ -500,6 +522,7 @@ module kc_seq
       phase_d[slot_start_i.slot] = PhRun;
       next_col_d[slot_start_i.slot] = '0;
       written_d[slot_start_i.slot] = '0;
+      lines_d[slot_start_i.slot] = '0;
       pivot_ok_d[slot_start_i.slot] = 1'b0;
       not_pd_d[slot_start_i.slot] = 1'b0;
       fail_col_d[slot_start_i.slot] = '0;
@@ -516,6 +539,7 @@ module kc_seq
       end
       next_col_q  <= '0;
       written_q   <= '0;
+      lines_q     <= '0;
       step_q      <= '0;
       back_q      <= '0;
       step_wait_q <= '0;
@@ -531,6 +555,7 @@ module kc_seq
       end
       next_col_q  <= next_col_d;
       written_q   <= written_d;
+      lines_q     <= lines_d;
       step_q      <= step_d;
       back_q      <= back_d;
       step_wait_q <= step_wait_d;
@@ -675,6 +700,12 @@ module kc_seq
       seq_root_held_col_a,
       res_ready_valid_i && root_held_q[res_ready_i.slot] |-> root_q[res_ready_i.slot].col == res_ready_i.col)
   `KC_ASSERT(seq_done_quiet_a, slot_done_valid_o |-> chk_quiet[slot_done_o.slot])
+  `KC_ASSERT(
+      seq_lines_complete_a,
+      end_valid |-> lines_q[end_slot] == AllLines[not_pd_q[end_slot]?OrderW'(fail_col_q[end_slot]) : order_q[end_slot]])
+  `KC_ASSERT(
+      seq_lines_in_order_a,
+      op_grant && issue_ok[op_slot] |-> lines_q[op_slot] == FullLines[next_col_q[op_slot]-IdxW'(next_col_q[op_slot]!='0)])
   `KC_ASSERT(seq_done_phase_a, slot_done_valid_o |-> phase_q[slot_done_o.slot] == PhIdle)
   `KC_ASSERT(seq_start_free_a, start_fire |-> phase_q[slot_start_i.slot] == PhIdle)
   `KC_ASSERT(seq_root_no_overlap_a, root_req_valid_o |-> !chk_root_out_q[root_req_o.slot])

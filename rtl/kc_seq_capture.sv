@@ -15,7 +15,10 @@ module kc_seq_capture
     input  kc_step_e                                 op_step_i,
     input  logic                                     op_solution_i,
     input  logic          [    IdxW-1:0]             op_col_i,
-    input  logic          [    IdxW-1:0]             op_row_i,
+    // first line of L, or the right-hand side of a solution
+    input  logic          [    IdxW-1:0]             op_index_i,
+    // rows of L that are final
+    input  logic          [  OrderW-1:0]             op_rows_i,
     input  logic          [         1:0]             op_beats_i,
     // reciprocal or end beat chosen this cycle
     input  logic                                     tail_valid_i,
@@ -28,6 +31,7 @@ module kc_seq_capture
     input  logic          [NumSlots-1:0][ FracW-1:0] slot_afrac_i,
     input  logic          [NumSlots-1:0][ NrhsW-1:0] slot_nrhs_i,
     output logic          [ CreditW-1:0]             credit_o,
+    output logic          [         1:0]             lanes_o,
     // slot store and reciprocal store reads
     output logic                                     rd_valid_o,
     output logic          [   SlotW-1:0]             rd_slot_o,
@@ -49,6 +53,7 @@ module kc_seq_capture
 );
 
   localparam int unsigned WordW = 32;
+  localparam int unsigned WordBytes = WordW / 8;
   localparam int unsigned WordsPerBeat = DataW / WordW;
   localparam int unsigned ExpW = 8;
   localparam int unsigned ExpLsb = 24;
@@ -57,6 +62,17 @@ module kc_seq_capture
   localparam int unsigned RoundBias = 1 << (GuardW - 1);
   localparam int signed ExpBias = 6;
   localparam int unsigned HalfOrder = MaxOrder / 2;
+  localparam int unsigned ElemBytes = AW / 8;
+  localparam int unsigned LaneW = $clog2(MaxOrder);
+  localparam int unsigned ByteOffW = $clog2(BeatBytes);
+  localparam int unsigned ByteCountW = ByteOffW + 1;
+  localparam int unsigned TriangleMax = MaxOrder * (MaxOrder + 1);
+  localparam int unsigned TriangleW = $clog2(TriangleMax + 1);
+  localparam int unsigned NumLines = (TriangleMax + BeatBytes - 1) >> ByteOffW;
+  localparam int unsigned MaxLines = 3;
+  localparam int unsigned RowCounts = 1 << OrderW;
+  localparam int unsigned LineNumW = IdxW + 1;
+  localparam int unsigned RemainW = LineNumW + ByteOffW;
 
   typedef struct packed {
     logic [SlotW-1:0] op_slot;
@@ -64,7 +80,8 @@ module kc_seq_capture
     kc_step_e op_step;
     logic op_solution;
     logic [IdxW-1:0] op_col;
-    logic [IdxW-1:0] op_row;
+    logic [IdxW-1:0] op_index;
+    logic [OrderW-1:0] op_rows;
     logic [1:0] op_beats;
     logic [SlotW-1:0] tail_slot;
     kc_wb_kind_e tail_kind;
@@ -73,23 +90,37 @@ module kc_seq_capture
   typedef struct packed {
     logic [SlotW-1:0] op_slot;
     logic op_solution;
-    logic [IdxW-1:0] op_row;
+    logic [IdxW-1:0] op_index;
+    logic [OrderW-1:0] op_rows;
     logic [1:0] op_beats;
     logic [SlotW-1:0] tail_slot;
     kc_wb_kind_e tail_kind;
   } capture_t;
 
-  typedef logic [MaxOrder-1:0][ElemW-1:0] row_t;
+  typedef logic [MaxOrder-1:0][ElemW-1:0] line_t;
+
+  // bytes of packed L held by the first r rows
+  function automatic logic [RowCounts-1:0][TriangleW-1:0] triangle_bytes();
+    triangle_bytes = '0;
+    for (int rows = 0; rows <= MaxOrder; rows++) begin
+      triangle_bytes[rows] = TriangleW'(rows * (rows + 1));
+    end
+  endfunction
+
+  localparam logic [RowCounts-1:0][TriangleW-1:0] TriangleBytes = triangle_bytes();
 
   logic read_op_q, data_op_q, push_op_q;
   logic read_tail_q, data_tail_q, push_tail_q;
   stage_t read_q;
   capture_t data_q, push_q;
-  row_t first_row_q, second_row_q;
+  line_t [MaxLines-1:0] line_q;
   kc_recip_t [WordsPerBeat-1:0] recip_words_q;
   logic issue_valid_q;
   kc_issue_t issue_q;
   logic [CreditW-1:0] credit_q;
+  logic spill_grant_q;
+  logic spill_valid_q;
+  kc_wb_t spill_q;
 
   function automatic logic [AW:0] to_int16(input logic [ElemW-1:0] value);
     logic signed [ElemW:0] biased;
@@ -130,13 +161,15 @@ module kc_seq_capture
     read_q.op_step <= op_step_i;
     read_q.op_solution <= op_solution_i;
     read_q.op_col <= op_col_i;
-    read_q.op_row <= op_row_i;
+    read_q.op_index <= op_index_i;
+    read_q.op_rows <= op_rows_i;
     read_q.op_beats <= op_beats_i;
     read_q.tail_slot <= tail_slot_i;
     read_q.tail_kind <= tail_kind_i;
     data_q.op_slot <= read_q.op_slot;
     data_q.op_solution <= read_q.op_solution;
-    data_q.op_row <= read_q.op_row;
+    data_q.op_index <= read_q.op_index;
+    data_q.op_rows <= read_q.op_rows;
     data_q.op_beats <= read_q.op_beats;
     data_q.tail_slot <= read_q.tail_slot;
     data_q.tail_kind <= read_q.tail_kind;
@@ -156,12 +189,45 @@ module kc_seq_capture
   assign issue_valid_o = issue_valid_q;
   assign issue_o = issue_q;
 
-  // captured rows and reciprocal words
-  always_ff @(posedge clk_i) begin
-    if (data_op_q) begin
-      first_row_q  <= rd_rows_i[data_q.op_row];
-      second_row_q <= rd_rows_i[data_q.op_row+IdxW'(1)];
+  // packed triangle by fixed wiring
+  line_t [NumLines-1:0] triangle;
+  line_t solution;
+  line_t [MaxLines-1:0] line_d;
+
+  always_comb begin
+    triangle = '0;
+    for (int row = 0; row < MaxOrder; row++) begin
+      for (int col = 0; col <= row; col++) begin
+        int unsigned elem;
+        elem = ((row * (row + 1)) >> 1) + col;
+        triangle[elem>>LaneW][elem[LaneW-1:0]] = rd_rows_i[row][col];
+      end
     end
+  end
+
+  // a solution sits in the upper halves of two rows
+  always_comb begin
+    logic [IdxW-1:0] row;
+    row = IdxW'({data_q.op_index, 1'b0});
+    for (int lane = 0; lane < HalfOrder; lane++) begin
+      solution[lane] = rd_rows_i[row][HalfOrder+lane];
+      solution[HalfOrder+lane] = rd_rows_i[row+IdxW'(1)][HalfOrder+lane];
+    end
+  end
+
+  // line select
+  always_comb begin
+    for (int slot = 0; slot < MaxLines; slot++) begin
+      logic [LineNumW-1:0] number;
+      number = LineNumW'(data_q.op_index) + LineNumW'(slot);
+      line_d[slot] = (number < LineNumW'(NumLines)) ? triangle[IdxW'(number)] : '0;
+    end
+    if (data_q.op_solution) line_d[0] = solution;
+  end
+
+  // captured lines and reciprocal words
+  always_ff @(posedge clk_i) begin
+    if (data_op_q && (data_q.op_beats != '0)) line_q <= line_d;
     if (data_tail_q && (data_q.tail_kind != WbEnd)) begin
       for (int word = 0; word < WordsPerBeat; word++) begin
         recip_words_q[word] <= recip_rd_i[{data_q.tail_kind==WbRecipHi, WordIdxW'(word)}];
@@ -169,53 +235,49 @@ module kc_seq_capture
     end
   end
 
-  // beats into the queue
-  logic [1:0] push_valid;
-  logic [1:0][$bits(kc_wb_t)-1:0] push_data;
-  kc_wb_t first_beat, second_beat, tail_beat;
-  logic first_clip, second_clip;
+  // line beats
+  kc_wb_t [MaxLines-1:0] line_beat;
+  kc_wb_t tail_beat;
+  logic line_clip;
   logic [SlotW-1:0] op_slot, tail_slot;
-  logic [IdxW-1:0] second_row;
 
-  assign op_slot = push_q.op_slot;
+  assign op_slot   = push_q.op_slot;
   assign tail_slot = push_q.tail_slot;
-  assign second_row = push_q.op_row + IdxW'(1);
 
   always_comb begin
-    logic [MaxOrder-1:0][AW-1:0] first_lanes, second_lanes;
-    logic [AW:0] converted;
-    first_clip  = 1'b0;
-    second_clip = 1'b0;
-    for (int lane = 0; lane < MaxOrder; lane++) begin
+    line_clip = 1'b0;
+    for (int slot = 0; slot < MaxLines; slot++) begin
+      logic [LineNumW-1:0] number;
+      logic [RemainW-1:0] remain;
+      logic [ByteCountW-1:0] count;
+      logic [MaxOrder-1:0][AW-1:0] lanes;
+      logic [AW:0] converted;
       logic live;
-      if (push_q.op_solution) begin
-        // a solution sits in the upper halves of two rows
-        converted = to_int16((lane < HalfOrder) ? first_row_q[HalfOrder+lane] : second_row_q[lane]);
-        live = OrderW'(lane) < slot_order_i[op_slot];
-      end else begin
-        converted = to_int16(first_row_q[lane]);
-        live = IdxW'(lane) <= push_q.op_row;
+      number = LineNumW'(push_q.op_index) + LineNumW'(slot);
+      remain = RemainW'(TriangleBytes[push_q.op_rows]) - {number, ByteOffW'(0)};
+      count  = (remain >= RemainW'(BeatBytes)) ? ByteCountW'(BeatBytes) : remain[ByteCountW-1:0];
+      if (push_q.op_solution) count = ByteCountW'({slot_order_i[op_slot], 1'b0});
+      for (int lane = 0; lane < MaxOrder; lane++) begin
+        converted = to_int16(line_q[slot][lane]);
+        live = ByteCountW'(lane * ElemBytes) < count;
+        lanes[lane] = live ? converted[AW-1:0] : '0;
+        line_clip |= converted[AW] && live && (2'(slot) < push_q.op_beats);
       end
-      first_lanes[lane] = live ? converted[AW-1:0] : '0;
-      first_clip |= converted[AW] && live;
-      converted = to_int16(second_row_q[lane]);
-      second_lanes[lane] = (IdxW'(lane) <= second_row) ? converted[AW-1:0] : '0;
-      second_clip |= converted[AW] && (IdxW'(lane) <= second_row) && (push_q.op_beats == 2'd2);
+      line_beat[slot].tag   = slot_tag_i[op_slot];
+      line_beat[slot].kind  = push_q.op_solution ? WbSolution : WbLine;
+      line_beat[slot].index = IdxW'(number);
+      line_beat[slot].bytes = count;
+      line_beat[slot].order = slot_order_i[op_slot];
+      line_beat[slot].data  = lanes;
     end
-    first_beat.tag = slot_tag_i[op_slot];
-    first_beat.kind = push_q.op_solution ? WbSolution : WbRow;
-    first_beat.row = push_q.op_solution ? (push_q.op_row >> 1) : push_q.op_row;
-    first_beat.order = slot_order_i[op_slot];
-    first_beat.data = first_lanes;
-    second_beat = first_beat;
-    second_beat.row = second_row;
-    second_beat.data = second_lanes;
   end
 
+  // reciprocal and end beats
   always_comb begin
     logic [WordsPerBeat-1:0][WordW-1:0] words;
     logic signed [ExpW-1:0] exponent;
     logic [WordSelW-1:0] half;
+    logic [OrderW-1:0] left;
     half = WordSelW'(push_q.tail_kind == WbRecipHi);
     for (int word = 0; word < WordsPerBeat; word++) begin
       exponent = ExpW'(slot_afrac_i[tail_slot] >> 1) - ExpW'(slot_shift_i[tail_slot]) -
@@ -226,23 +288,44 @@ module kc_seq_capture
         words[word][RecipW-1:0]   = recip_words_q[word].recip;
       end
     end
-    tail_beat.tag   = slot_tag_i[tail_slot];
-    tail_beat.kind  = push_q.tail_kind;
-    tail_beat.row   = '0;
+    left = slot_order_i[tail_slot] - OrderW'({half, WordIdxW'(0)});
+    tail_beat.tag = slot_tag_i[tail_slot];
+    tail_beat.kind = push_q.tail_kind;
+    tail_beat.index = '0;
+    tail_beat.bytes = (left >= OrderW'(WordsPerBeat)) ? ByteCountW'(BeatBytes) :
+        ByteCountW'(left) * ByteCountW'(WordBytes);
     tail_beat.order = slot_order_i[tail_slot];
-    tail_beat.data  = (push_q.tail_kind == WbEnd) ? '0 : words;
+    tail_beat.data = words;
+    if (push_q.tail_kind == WbEnd) begin
+      tail_beat.bytes = '0;
+      tail_beat.data  = '0;
+    end
   end
 
-  // row beats first, then the tail beat, lanes packed from lane 0
+  // the spilled line goes first, then the lines of this read, then the tail beat
+  logic op_push;
+  logic [1:0] push_valid;
+  logic [1:0][$bits(kc_wb_t)-1:0] push_data;
+
+  assign op_push = push_op_q && (push_q.op_beats != '0);
+
   always_comb begin
-    logic op_push;
-    op_push = push_op_q && (push_q.op_beats != '0);
-    push_valid = '0;
-    push_data[0] = first_beat;
-    push_data[1] = second_beat;
-    if (op_push) begin
+    push_valid   = '0;
+    push_data[0] = line_beat[0];
+    push_data[1] = line_beat[1];
+    if (spill_valid_q) begin
       push_valid[0] = 1'b1;
-      if (push_q.op_beats == 2'd2) begin
+      push_data[0]  = spill_q;
+      if (op_push) begin
+        push_valid[1] = 1'b1;
+        push_data[1]  = line_beat[0];
+      end else if (push_tail_q) begin
+        push_valid[1] = 1'b1;
+        push_data[1]  = tail_beat;
+      end
+    end else if (op_push) begin
+      push_valid[0] = 1'b1;
+      if (push_q.op_beats != 2'd1) begin
         push_valid[1] = 1'b1;
       end else if (push_tail_q) begin
         push_valid[1] = 1'b1;
@@ -253,6 +336,24 @@ module kc_seq_capture
       push_data[0]  = tail_beat;
     end
   end
+
+  // a three-line read has only two push lanes, so its last line waits one cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_grant_q <= 1'b0;
+      spill_valid_q <= 1'b0;
+    end else begin
+      spill_grant_q <= op_valid_i && (op_beats_i == 2'd3);
+      spill_valid_q <= op_push && (push_q.op_beats == 2'd3);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_push) spill_q <= line_beat[2];
+  end
+
+  // the grant after a three-line read leaves one lane for that line
+  assign lanes_o = spill_grant_q ? 2'd1 : 2'd2;
 
   kc_seq_fifo2 #(
       .Width($bits(kc_wb_t)),
@@ -267,7 +368,7 @@ module kc_seq_capture
       .pop_data_o  (wb_o)
   );
 
-  assign row_sat_valid_o = push_op_q && (push_q.op_beats != '0) && (first_clip || second_clip);
+  assign row_sat_valid_o = op_push && line_clip;
   assign row_sat_slot_o = op_slot;
   assign end_valid_o = push_tail_q && (push_q.tail_kind == WbEnd);
   assign end_slot_o = tail_slot;
@@ -284,20 +385,46 @@ module kc_seq_capture
 
   assign credit_o = credit_q;
 
+`ifndef SYNTHESIS
+  logic [2:0] chk_grant_lanes, chk_push_lanes;
+  logic [RemainW-1:0] chk_first_end, chk_last_start;
+
+  assign chk_grant_lanes = (op_valid_i ? ((op_beats_i == 2'd3) ? 3'd2 : 3'(op_beats_i)) : 3'd0) +
+      3'(tail_valid_i);
+  assign chk_push_lanes = 3'(spill_valid_q) +
+      (op_push ? ((push_q.op_beats == 2'd1) ? 3'd1 : 3'd2) : 3'd0) + 3'(push_tail_q);
+  assign chk_first_end = {LineNumW'(op_index_i) + LineNumW'(1), ByteOffW'(0)};
+  assign chk_last_start = {
+    LineNumW'(op_index_i) + LineNumW'(op_beats_i) - LineNumW'(1), ByteOffW'(0)
+  };
+`endif
+
   `KC_ASSERT(cap_room_a,
              (op_valid_i ? CreditW'(op_beats_i) : '0) + CreditW'(tail_valid_i) <= credit_q)
   `KC_ASSERT(cap_credit_range_a, credit_q <= CreditW'(WbDepth))
-  `KC_ASSERT(cap_op_beats_a, op_valid_i |-> op_beats_i <= 2'd2)
-  `KC_ASSERT(cap_lanes_a, !(push_op_q && push_q.op_beats == 2'd2 && push_tail_q))
-  `KC_ASSERT(cap_tail_kind_a, tail_valid_i |-> tail_kind_i != WbRow && tail_kind_i != WbSolution)
+  `KC_ASSERT(cap_grant_lanes_a, chk_grant_lanes <= 3'(lanes_o))
+  `KC_ASSERT(cap_push_lanes_a, chk_push_lanes <= 3'd2)
+  `KC_ASSERT(cap_issue_one_line_a, op_valid_i && op_issue_i |-> op_beats_i <= 2'd1)
+  `KC_ASSERT(
+      cap_issue_full_line_a,
+      op_valid_i && op_issue_i && op_beats_i != '0 |-> chk_first_end <= RemainW'(TriangleBytes[op_rows_i]))
+  `KC_ASSERT(
+      cap_last_line_live_a,
+      op_valid_i && !op_solution_i && op_beats_i != '0 |-> chk_last_start < RemainW'(TriangleBytes[op_rows_i]))
+  `KC_ASSERT(cap_tail_kind_a, tail_valid_i |-> tail_kind_i != WbLine && tail_kind_i != WbSolution)
   `KC_ASSERT(cap_solution_one_beat_a,
              op_valid_i && op_solution_i |-> op_beats_i == 2'd1 && !op_issue_i)
-  `KC_ASSERT(cap_solution_row_a,
-             op_valid_i && op_solution_i |-> !op_row_i[0] && op_row_i < IdxW'(2 * MaxRhs))
+  `KC_ASSERT(cap_solution_rhs_a, op_valid_i && op_solution_i |-> op_index_i < IdxW'(MaxRhs))
   `KC_COVER(cap_solution_beat_c, wb_valid_o && wb_ready_i && wb_o.kind == WbSolution)
+  `KC_COVER(cap_partial_line_c,
+            wb_valid_o && wb_ready_i && wb_o.kind == WbLine && wb_o.bytes != ByteCountW'(BeatBytes))
+  `KC_COVER(cap_spill_shared_c, spill_valid_q && push_valid == 2'b11)
   `KC_ASSERT(wb_valid_hold_a, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o))
   `KC_ASSERT_KNOWN(wb_valid_known_a, wb_valid_o)
   `KC_ASSERT(wb_payload_known_a, wb_valid_o |-> !$isunknown(wb_o))
+  `KC_ASSERT(
+      wb_bytes_range_a,
+      wb_valid_o && wb_o.kind != WbEnd |-> wb_o.bytes != '0 && wb_o.bytes <= ByteCountW'(BeatBytes))
   `KC_ASSERT_KNOWN(rd_valid_known_a, rd_valid_o)
   `KC_ASSERT_KNOWN(recip_rd_valid_known_a, recip_rd_valid_o)
   `KC_COVER(cap_three_beats_c, push_valid == 2'b11)
