@@ -50,7 +50,7 @@ Units
    * - ``kc_chol``
      - Top level, reset synchronizer and wiring
    * - ``kc_regs``, ``kc_ring``
-     - APB register file, one ring engine per client with an eight-entry
+     - APB register file, one ring engine per client with a 16-entry
        descriptor prefetch queue, descriptor parse and window checks, head
        advance, interrupts, enable, halt and drain
    * - ``kc_sched``

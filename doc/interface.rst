@@ -290,10 +290,10 @@ Software must keep at least one entry free, so ``TAIL`` never catches up with
 ``HEAD`` from behind. The ring is empty when ``HEAD`` equals ``TAIL``.
 
 While the client is enabled, the block reads the entries from its fetch
-position up to ``TAIL`` into an eight-entry prefetch queue. It reads in bursts
-of up to eight entries that never cross a 256-byte boundary or the end of the
-ring, and it starts a new read when at least four entries of the queue are
-free. Descriptors are dispatched from the queue in ring order.
+position up to ``TAIL`` into a 16-entry prefetch queue. It reads in bursts of
+up to eight entries that never cross a 256-byte boundary or the end of the
+ring, one read at a time, and it starts a new read when at least eight entries
+of the queue are free. Descriptors are dispatched from the queue in ring order.
 
 When a job is complete, its 32-byte record is written over its own ring
 entry. Records of one client are written in ring order. ``HEAD`` advances by

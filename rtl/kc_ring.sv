@@ -286,6 +286,7 @@ module kc_ring
   // fetch decision
   logic [RingSizeW-1:0] span;
   logic [BurstW-1:0] span_room, free_room, boundary_room, burst;
+  logic [QueueCountW-1:0] queue_free;
   logic [BoundaryW-1:0] boundary_idx;
   logic [RingSizeW-1:0] fetch_end;
   logic fetch_wraps;
@@ -297,7 +298,8 @@ module kc_ring
       span = ring_size_q - RingSizeW'(fetch_q);
     end
     span_room = (span > RingSizeW'(MaxBurst)) ? BurstW'(MaxBurst) : BurstW'(span);
-    free_room = BurstW'(DescQueueDepth) - BurstW'(count_q);
+    queue_free = QueueCountW'(DescQueueDepth) - count_q;
+    free_room = (queue_free > QueueCountW'(MaxBurst)) ? BurstW'(MaxBurst) : BurstW'(queue_free);
     boundary_idx = ring_base_q[BoundaryW-1:0] + fetch_q[BoundaryW-1:0];
     boundary_room = BurstW'(BoundaryEntries) - BurstW'(boundary_idx);
     burst = span_room;
@@ -308,7 +310,7 @@ module kc_ring
   end
 
   assign prepare = enable_q && !pending_q && !inflight_q && !stop && (tail_q != fetch_q) &&
-      (free_room >= BurstW'(DescRefillFree));
+      (queue_free >= QueueCountW'(DescRefillFree));
 
   // positions and fetch state
   always_comb begin

@@ -318,7 +318,8 @@ async def test_disable_in_traffic(dut):
     client = Client(env, 0, MEM_BASE, 64)
     await client.configure(irq_enable=km.IRQ_DRAINED)
     allocator = st.Allocator()
-    for tag in range(40):
+    # more jobs than one client's tags, so that some are still undispatched at the disable
+    for tag in range(60):
         n = int(rng.integers(1, 17))
         client.post(st.place(env, allocator, st.good_spd(rng, n, 6), 6, 0x9000 + tag))
     await client.ring_doorbell()
