@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported faults with a failing case each. A second reading of
 the plan added the cases from R-14 on. The table keeps each fault, its
-severity, the fix now in the design, and the test or run that covers it. A
-covering entry marked "planned" names a test that is in the test plan but has
-not been run yet.
+severity, the fix now in the design, and the test or run that covers it. Entries R-20 and
+R-21 were found by the measured targets after the design was built. The
+changed design (the solve opcode, the deeper prefetch queue and the line
+writes) was reviewed again in the same way, which gave R-22 on.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +26,7 @@ not been run yet.
      - high
      - The transfer hands the raw ``a_00`` to the sequencer, which aligns it
        as ``d_0`` and sends it through the compare to the square-root unit.
-     - Top-level tests of every order 1 to 16 and of order 1 with ``a_00`` at
-       1, 32767, 0 and -32768.
+     - ``test_every_order`` and ``test_order_one`` (``make test-top``).
    * - R-02
      - A failing pivot at column j raced the issue of column j. Issued
        residuals waited forever for a reciprocal, or row j-1 was never
@@ -34,9 +34,9 @@ not been run yet.
      - high
      - Column j and every capture read issue only after ``d_j`` has passed.
        The epilogue captures the rows not yet captured and releases the slot.
-     - Top-level tests with failures at every column, the last among them
-       inside a batch of good matrices. Sequencer assertions on issue order
-       and on release with nothing in flight.
+     - ``test_failures`` (``make test-top``) and ``test_solve_failures``
+       (``make test-solve``). Sequencer assertions, and the bounded proof of
+       the sequencer's scoreboard (``make formal``).
    * - R-03
      - Under contention a reciprocal returned before its residuals, and
        scaling triggered by the reciprocal used stale entries.
@@ -44,14 +44,15 @@ not been run yet.
      - The root is held per slot, and a scale command needs both the root and
        the residuals of the same column. One scale per cycle, oldest first.
      - Sequencer and dot-array assertions that a scale uses the residuals of
-       its own slot and column. Full-load random test planned.
+       its own slot and column. The write-stall run of ``make accuracy``.
    * - R-04
      - Disable and re-enable during a descriptor fetch overfilled the queue,
        ran jobs twice, or fed a rewritten ring with old descriptors.
      - high
      - Late beats are dropped, drained means nothing outstanding, enable is
        accepted only while drained, and a dispatch in the disable cycle wins.
-     - Directed disable test planned.
+     - ``test_disable_in_traffic`` (``make test-top``) and
+       ``test_drain_time`` (``make test-clients``).
    * - R-05
      - A record write error or a refused ring access halted a client that
        could never drain, and ``HEAD`` could pass an unwritten entry.
@@ -59,36 +60,36 @@ not been run yet.
      - Halt stops fetching and dispatching, dispatched jobs finish and write
        their records, the client drains and can be enabled again. The ring
        range is checked when enable is set.
-     - Directed halt tests planned.
+     - ``test_descriptor_error`` and ``test_record_error`` (``make
+       test-clients``).
    * - R-06
      - Records of one client on different AXI IDs completed out of order and
        ``HEAD`` passed a record still in flight.
      - medium
      - Each client's records use one AXI ID, and ``HEAD`` advances only on
        record responses.
-     - Out-of-order write response test planned.
+     - ``test_response_order`` (``make test-clients``).
    * - R-07
      - INT16 storage of L between columns left about 65% of matrices with
        condition number up to 1,000 within 2 LSB.
      - high
      - L is held with four guard bits (20 bits), dot lanes are 20x20, and L
        is rounded to INT16 only at writeback.
-     - Accuracy run of the model on 1,000 matrices. Top-level accuracy target
-       planned.
+     - ``make accuracy``, 1,000 matrices through the block.
    * - R-08
      - The batch of 64 order-16 matrices came to 1,950 to 2,060 cycles,
        because each slot held the 115-cycle read latency.
      - high
      - A landing buffer of eight frames takes the read latency out of slot
        occupancy. One context is kept for descriptor fetches.
-     - Batch throughput measurement planned.
+     - ``make perf-batch``.
    * - R-09
      - Finished jobs waiting behind a long job held shared job tags until a
        quiet client found free slots but no tag.
      - medium
      - 48 tags, at most 40 per client, two kept for every client holding
        fewer than two.
-     - Multi-client latency test planned.
+     - ``test_job_tags`` (``make test-clients``).
    * - R-10
      - The idle client's worst-phase latency reached about 1.7 times its idle
        latency.
@@ -96,39 +97,40 @@ not been run yet.
      - A client with fewer than two slots and frames is served first, a
        pending descriptor fetch takes the next free context, and scaling is
        oldest first.
-     - Latency measurement at several phases planned.
+     - ``make latency``, ten injection phases.
    * - R-11
      - The drain bound relied on the issue age rule alone.
      - medium
      - Pivots reach the square-root unit only through the scale stage, one per
        cycle, oldest first, and the specification states the bound.
-     - Drain-time measurement planned.
+     - ``test_drain_time`` (``make test-clients``).
    * - R-12
      - The reciprocal store and the residual buffer broke the 4,096-bit array
        rule.
      - medium
      - Both are split into arrays of at most 4,096 bits.
-     - Array sizes read from the RTL.
+     - The memory report of ``make synth``.
    * - R-13
      - Every doorbell on a running client would have returned PSLVERR,
        because ``TAIL`` was locked with the ring registers.
      - medium
      - Only base, size and window are locked. ``TAIL`` can be written at any
        time.
-     - Register access-rule test.
+     - ``test_registers`` (``make test-top``) and ``test_register_access``
+       (``make test-clients``).
    * - R-14
      - Two clients each holding 16 tags behind a long solve could block the
        safety client's dispatch for about 450 cycles.
      - high
      - Two tags are kept for every client that holds fewer than two, and a
        client may take a further tag only while those remain free.
-     - Directed tag test planned.
+     - ``test_job_tags`` (``make test-clients``).
    * - R-15
      - With 16 tags per client the one-client batch of 64 matrices could not
        keep enough jobs in flight to finish within 2,000 cycles.
      - high
      - 48 tags, of which one client may hold 40.
-     - Batch throughput measurement planned.
+     - ``make perf-batch``.
    * - R-16
      - After a record write error, later records were suppressed while their
        jobs' results had been written. Restarting at ``HEAD`` then parsed a
@@ -137,21 +139,23 @@ not been run yet.
      - After the error every dispatched job still writes its record and
        ``HEAD`` advances past all of them. ``FAIL_INDEX`` keeps the first
        failed entry, and enable resumes at the first undispatched entry.
-     - Directed halt test planned.
+     - ``test_record_error`` (``make test-clients``).
    * - R-17
      - The two-slot guarantee let a low-weight client win frame after frame
        while its loads were in flight, breaking the issue shares.
      - medium
      - Frames count towards the two, and a job served under the guarantee is
        charged to the client's deficit.
-     - Issue-share measurement planned.
+     - ``make fairness`` and ``test_weighted_clients`` (``make
+       test-mutants``).
    * - R-18
      - The asynchronous reset was released to every flop directly, so flops
        could leave reset on different edges.
      - high
      - A reset synchronizer releases the whole block on one edge, and
        ``pready_o`` and the AXI handshake outputs stay low until then.
-     - Top-level test of an APB access in the first cycle after reset.
+     - ``test_reset_in_traffic`` (``make test-top``) and
+       ``test_reset_busy`` (``make test-clients``).
    * - R-19
      - A reduced layout with four dot units has no schedule for a column of 16
        rows, and eight slots alone exceed 40,000 flip-flops.
@@ -159,3 +163,50 @@ not been run yet.
      - Not built yet. The layout plan must define several issue passes per
        column for fewer units, or route unit by unit.
      - Release layout, not run.
+   * - R-20
+     - One descriptor read of about four entries in flight per client, with
+       a round trip of about 115 cycles, fed about one matrix every 29 cycles
+       and left slots idle. The batch took 2,408 cycles.
+     - high
+     - The prefetch queue holds 16 entries and refills eight at a time.
+     - ``make perf-batch``.
+   * - R-21
+     - Each captured row of L was written with its own one or two partial
+       writes, so an order-16 matrix made 26 data writes for nine lines of L.
+     - medium
+     - Lines of packed L are assembled from the issue reads and each is
+       written once.
+     - ``make perf-batch`` (writes per matrix) and every bit-exact memory
+       check.
+   * - R-22
+     - A descriptor read that fails on its fifth beat could dispatch its first
+       four entries while the specification dropped the whole read and named
+       its first entry in ``FAIL_INDEX``.
+     - medium
+     - Already held back by the ring engine until the read's last beat. The
+       rule is now stated in the specification.
+     - ``test_descriptor_error`` (``make test-clients``).
+   * - R-23
+     - A weight-1 client holding 40 order-16 solve jobs could not drain in
+       2,048 cycles while the others saturate, because its jobs run one or
+       two at a time.
+     - medium
+     - The bound is stated per job in a slot, and the drain time is stated to
+       grow with the number of dispatched jobs.
+     - ``test_drain_time`` (``make test-clients``), factor jobs only. Solve
+       jobs in the drain test are not run yet.
+   * - R-24
+     - The specification left open whether ``SAT`` counts clips in rows that
+       a ``NOT_PD`` job never returns, which L writes are made, what a
+       backward ``TAIL`` write does, a descriptor beat in the cycle of a
+       disable, and overlaps of a job's outputs with its own or later inputs.
+     - medium
+     - Each rule is stated in the specification.
+     - ``test_failures``, ``test_disable_in_traffic`` (``make test-top``) and
+       the bus monitor's write checks.
+   * - R-25
+     - The architecture did not describe where right-hand sides live in a
+       slot or how a back step reads a column of L.
+     - low
+     - Described in the architecture, section "Solve".
+     - ``make test-solve``.

@@ -287,7 +287,10 @@ Software writes descriptors into the entries from ``TAIL`` on and then writes
 ``TAIL`` with the index one past the last new entry, modulo ``RING_SIZE``.
 The entries from ``HEAD`` up to, not including, ``TAIL`` belong to the block.
 Software must keep at least one entry free, so ``TAIL`` never catches up with
-``HEAD`` from behind. The ring is empty when ``HEAD`` equals ``TAIL``.
+``HEAD`` from behind. The ring is empty when ``HEAD`` equals ``TAIL``. A
+``TAIL`` write that moves ``TAIL`` backwards past entries the block has
+already fetched is a software error, after which the block may fetch and
+execute any entry of the ring.
 
 While the client is enabled, the block reads the entries from its fetch
 position up to ``TAIL`` into a 16-entry prefetch queue. It reads in bursts of
@@ -528,7 +531,10 @@ Saturation
 ``sat_20`` clipped any ``w_ij`` or ``L'_ij``, or when ``sat_16`` clipped a
 returned element. Clipping by ``sat_48`` and ``RCP`` or ``SQ`` reaching their
 limits do not set it. None of these can occur for an SPD input whose pivots
-pass, apart from ``RCP`` reaching its limit when m is exactly ``2^14``.
+pass, apart from ``RCP`` reaching its limit when m is exactly ``2^14``. For a
+job that ends ``NOT_PD`` at column j, the clips of ``L'`` count in every
+column below j, also in rows that are not returned, while ``sat_16`` counts
+only for the returned rows 0 to j-1.
 
 Scheduling and AXI traffic
 --------------------------
@@ -552,7 +558,12 @@ Writes
 ~~~~~~
 
 Every write is a single-beat burst (``AWLEN`` 0). Writes of L and of the
-reciprocals use ``AWID`` 0. A client's records use ``AWID`` 1 + c. The block
+reciprocals use ``AWID`` 0. Packed L is written as whole 32-byte lines, line
+b at ``L_ADDR + 32b`` with strobes on its first c bytes, where c is 32 for
+every line but the last, each line exactly once. A job whose L has no bytes
+(``NOT_PD`` at column 0) makes no L write. The reciprocals are written as one
+beat at ``L_ADDR + R`` and, for n > 8, a second at ``L_ADDR + R + 32``. Write
+data outside the strobes is zero. A client's records use ``AWID`` 1 + c. The block
 never issues the record of a job before every data write of that job has had
 its response. Write responses may return in any order between IDs and in
 order within one ID, as AXI4 requires. Up to 128 writes may be outstanding.
@@ -577,8 +588,9 @@ Errors
      - The job completes with ``WRITE_ERR``. Its other writes are still made.
    * - ``RRESP`` SLVERR or DECERR on a descriptor read
      - The client halts with ``HALT_CAUSE`` 1 and ``FAIL_INDEX`` set to the
-       first entry of the failed read. The descriptors of that read are
-       dropped.
+       first entry of the failed read. No descriptor of that read is
+       dispatched, because the entries of a read are held back until its last
+       beat has returned without error.
    * - ``BRESP`` SLVERR or DECERR on a record
      - The client halts with ``HALT_CAUSE`` 2 and ``FAIL_INDEX`` set to the
        entry of the first failed record.
@@ -604,17 +616,21 @@ Disable and drain
 -----------------
 
 Writing ``CTRL.ENABLE`` to 0 stops the client's descriptor fetching at once.
-Descriptor beats that arrive afterwards are dropped, and descriptors fetched
+Descriptor beats that arrive in the cycle of the disable write or afterwards
+are dropped, and descriptors fetched
 but not yet dispatched are dropped. A descriptor dispatched in the same cycle
 as the disable write is kept. Dispatched jobs run to completion and write
 their records. When nothing of the client is outstanding, ``DRAINED`` and
 ``IRQ_STATUS.DRAINED`` are set. Setting ``ENABLE`` again restarts fetching at
 the first entry that was not dispatched, with the current ``TAIL``.
 
-While the other clients keep the block fully loaded, a disabled client drains
-within 2,048 cycles, not counting the cycles in which at least one of its
-reads or writes is outstanding at the memory (from the address handshake to
-the last read beat or the write response).
+While the other clients keep the block fully loaded, every job of a disabled
+client that holds a slot releases it within 2,048 cycles of the disable, or of
+entering its slot if that is later, not counting the cycles in which at least
+one of the client's reads or writes is outstanding at the memory (from the
+address handshake to the last read beat or the write response). The client
+is drained when every job it had dispatched has written its record, so the
+drain time grows with the number of dispatched jobs, up to 40.
 
 Requests that meet
 ------------------
@@ -644,6 +660,12 @@ Requests that meet
    * - Writes of two jobs to overlapping memory
      - The order between them is free. Software must not overlap the outputs of
        jobs in flight.
+   * - A job's right-hand sides overlapping its own L or reciprocals
+     - The order of those writes is free.
+   * - A job reading A or b from the output of a job still in flight, or a
+       job's output overlapping ring entries not yet fetched
+     - The result is free. Software must wait for a job's record before it
+       reuses that job's output.
 
 Factor and solve
 ----------------
