@@ -4,8 +4,8 @@ Kaposvar-CHOL architecture
 Kaposvar-CHOL factors INT16 symmetric positive-definite matrices of order 1 to
 16 with a left-looking Cholesky algorithm. Up to 16 matrices are in flight, one
 in each slot, and their columns are interleaved on one array of eight 16-lane
-dot units, so the roughly 16-cycle dependency chain of one column is hidden by
-the other slots. The block has one clock and one reset, a 32-bit APB
+dot units, so the 16-cycle dependency chain of one column is hidden by the
+other slots. The block has one clock and one reset, a 32-bit APB
 subordinate for its registers and one 256-bit AXI4 manager for descriptors,
 matrices, results and completion records. The slot count and dot-unit count
 are package parameters of ``kc_pkg``.
@@ -104,10 +104,11 @@ issued once column j-1 is written and ``d_j`` has passed. The issue reads the
 whole slot in one cycle. The dot array computes every residual of the column
 and the partial pivot of the next row, and the residuals wait in the residual
 buffer. When the reciprocal of ``d_j`` has returned as well, the sequencer
-sends a scale command. The scale lanes produce the whole column in one cycle,
-write it back to the slot and finish the next pivot ``d_(j+1)``, which returns
-to the sequencer for its compare. The chain from one reciprocal to the next is
-about 16 cycles, and up to 16 slots fill it.
+sends a scale command. The scale lanes produce the whole column in one cycle
+and write it back to the slot. The next pivot ``d_(j+1)`` is finished from the
+lane of row j+1 while the column is written, and it returns to the sequencer
+for its compare. The chain from one reciprocal to the next is 16 cycles, and up
+to 16 slots fill it.
 
 Packed L leaves the block in 32-byte lines, and every line is written once.
 Line b holds bytes 32b to 32b+31 of packed L, and lane e of the line is element
@@ -212,7 +213,8 @@ the receiver always accepts.
    * - ``pivot``, ``root_req``, ``root``
      - dot array, sequencer, square root
      - event
-     - ``d_(j+1)``, passing pivots, results at a fixed latency
+     - ``d_(j+1)``, passing pivots in the cycle of their compare, results at
+       a fixed latency
    * - ``wb``
      - sequencer, DMA
      - valid/ready
@@ -254,6 +256,42 @@ saturate to 20 bits. The square-root unit normalizes its input by an even
 shift to a 16-bit mantissa, reads a seed from a 96-entry table and runs two
 Newton steps. The arithmetic of every step is fixed in the interface
 specification, section "Numerics".
+
+The pivot of row j+1 does not wait for the column write. Its lane value is
+squared as two half products in the cycle the column is assembled, and the
+halves are subtracted from the partial pivot in the next cycle. The sequencer
+compares a pivot in the cycle it arrives and sends a passing one to the
+square-root unit in the same cycle. The square-root unit registers the pivot
+before any arithmetic. A scale command bypasses the sequencer's queue when the
+queue is empty, and otherwise leaves one per cycle in queue order.
+
+The latencies below are fixed, apart from the wait in the scale queue. The
+chain of one column is the sum of the last five rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ``issue``
+     - ``res_ready``
+     - 4
+   * - Later of ``res_ready`` and ``root``, queue empty
+     - ``scale``
+     - 1
+   * - ``scale``
+     - ``res_wr`` and ``col_done``
+     - 4
+   * - ``col_done``
+     - ``pivot`` of the next column
+     - 1
+   * - ``pivot``
+     - ``root_req``
+     - 0
+   * - ``root_req``
+     - ``root``
+     - 10
 
 Reset
 -----

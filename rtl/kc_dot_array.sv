@@ -26,7 +26,7 @@ module kc_dot_array
   localparam int unsigned SumW = ProdW + $clog2(MaxOrder);
   localparam int unsigned IssueStages = 4;
   localparam int unsigned ScaleStages = 3;
-  localparam int unsigned PartStages = 4;
+  localparam int unsigned PartStages = 3;
   localparam int unsigned RowGroups = 4;
   localparam int unsigned GroupRows = MaxOrder / RowGroups;
   localparam int unsigned GroupW = GroupRows * AccW;
@@ -41,6 +41,8 @@ module kc_dot_array
   localparam int unsigned DropW = $clog2(DiagMaxDrop + 1);
   localparam logic [ElemW-1:0] DiagLimit = {1'b0, {(ElemW - 1) {1'b1}}};
   localparam int unsigned HalfIdxW = IdxW - 1;
+  localparam int unsigned SquareSplit = ElemW / 2;
+  localparam int unsigned SquarePartW = ElemW + SquareSplit + 1;
 
   function automatic logic signed [AccW-1:0] sat_acc(input logic signed [AlignW-1:0] value);
     logic fits;
@@ -379,7 +381,6 @@ module kc_dot_array
   logic [MaxOrder-1:0][ElemW-1:0] out_column_q;
   logic out_sat_q;
   logic out_pivot_due_q;
-  logic signed [ElemW-1:0] out_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,8 +400,6 @@ module kc_dot_array
       out_column_q <= column_d;
       out_sat_q <= column_sat_d;
       out_pivot_due_q <= pivot_due_d;
-      out_next_q <= lane_value[next_col];
-      part_q[2] <= part_q[1];
     end
   end
 
@@ -428,34 +427,47 @@ module kc_dot_array
   assign col_done_o.sat   = out_sat_q;
 
   // pivot finish
+  // row j+1 is squared straight from its lane while the column is assembled, so the pivot
+  // follows the column write by one cycle. the square is split on the low half of one operand
+  // and the halves are summed with the subtraction a stage later.
+  logic signed [ElemW-1:0] next_value;
+  logic signed [AccW-1:0] pivot_part;
+  logic signed [AlignW-1:0] pivot_full;
   logic square_valid_q;
   logic [SlotW-1:0] square_slot_q;
   logic [IdxW-1:0] square_col_q;
-  logic signed [ProdW-1:0] square_q;
+  logic signed [SquarePartW-1:0] square_hi_q;
+  logic signed [SquarePartW-1:0] square_lo_q;
   logic pivot_valid_q;
   kc_pivot_t pivot_q;
+
+  assign next_value = lane_value[next_col];
+  assign pivot_part = part_q[2];
+  assign pivot_full = AlignW'(pivot_part) - (AlignW'(square_hi_q) <<< SquareSplit) -
+      AlignW'(square_lo_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       square_valid_q <= 1'b0;
       pivot_valid_q  <= 1'b0;
     end else begin
-      square_valid_q <= out_valid_q && out_pivot_due_q;
+      square_valid_q <= scale_valid_q[ScaleStages-1] && pivot_due_d;
       pivot_valid_q  <= square_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_valid_q && out_pivot_due_q) begin
-      square_slot_q <= out_slot_q;
-      square_col_q <= out_col_q + IdxW'(1);
-      square_q <= out_next_q * out_next_q;
-      part_q[3] <= part_q[2];
+    if (scale_valid_q[ScaleStages-1] && pivot_due_d) begin
+      square_slot_q <= last_slot;
+      square_col_q <= next_col;
+      square_hi_q <= next_value * $signed(next_value[ElemW-1:SquareSplit]);
+      square_lo_q <= next_value * $signed({1'b0, next_value[SquareSplit-1:0]});
+      part_q[2] <= part_q[1];
     end
     if (square_valid_q) begin
       pivot_q.slot  <= square_slot_q;
       pivot_q.col   <= square_col_q;
-      pivot_q.value <= sat_acc(AlignW'($signed(part_q[3])) - AlignW'(square_q));
+      pivot_q.value <= sat_acc(pivot_full);
     end
   end
 

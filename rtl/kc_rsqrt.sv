@@ -11,7 +11,7 @@ module kc_rsqrt
     output kc_root_t  out_o
 );
 
-  localparam int unsigned NumStages = 11;
+  localparam int unsigned NumStages = 10;
 
   // normalization
   localparam int unsigned NumPairs = AccW / 2;
@@ -103,8 +103,8 @@ module kc_rsqrt
   logic [Part3W-1:0] part3_hi_q, part3_lo_q;
   logic [Y2W-1:0] y2_q;
   logic [RecipFullW-1:0] recip_full;
-  logic [RecipW-1:0] recip_q, recip_out_q;
-  logic [RootSumW-1:0] root_sum_q;
+  logic [RecipW-1:0] recip_out_q;
+  logic [RootSumW-1:0] root_sum;
   logic [SqrtW-1:0] root_out_q;
 
   // the low bits of these sums fall below the truncations of the algorithm
@@ -255,25 +255,17 @@ module kc_rsqrt
     end
   end
 
-  // reciprocal and root product
+  // reciprocal, root product and limits
   assign recip_sum = RecipSumW'(y2_q) + RecipHalf;
   assign recip_full = recip_sum[RecipSumW-1:RecipShift];
   assign prod4 = Prod4W'(mant_y2_q) * Prod4W'(y2_q) + RootHalf;
+  assign root_sum = prod4[Prod4W-1:RootShift];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      recip_q <= (recip_full > RecipFullW'(RecipMax)) ? RecipMax : recip_full[RecipW-1:0];
-      root_sum_q <= prod4[Prod4W-1:RootShift];
-      half_exp_q[9] <= half_exp_q[8];
-    end
-  end
-
-  // root limit
-  always_ff @(posedge clk_i) begin
-    if (valid_q[9]) begin
-      recip_out_q <= recip_q;
-      root_out_q <= (root_sum_q > RootSumW'(RootMax)) ? RootMax : root_sum_q[SqrtW-1:0];
-      half_exp_out_q <= half_exp_q[9];
+      recip_out_q <= (recip_full > RecipFullW'(RecipMax)) ? RecipMax : recip_full[RecipW-1:0];
+      root_out_q <= (root_sum > RootSumW'(RootMax)) ? RootMax : root_sum[SqrtW-1:0];
+      half_exp_out_q <= half_exp_q[8];
     end
   end
 

@@ -21,6 +21,7 @@ module kc_scale_lane
   localparam int unsigned ProdW = WinW + RecipW + 1;
   localparam int unsigned DropBits = 21;
   localparam int unsigned RoundW = ProdW - DropBits;
+  localparam logic signed [ProdW-1:0] RoundHalf = ProdW'(1) <<< (DropBits - 1);
 
   logic valid_q;
   logic signed [AmountW-1:0] amount_signed;
@@ -64,17 +65,18 @@ module kc_scale_lane
     end
   end
 
-  // multiply by the reciprocal
+  // multiply by the reciprocal, with the rounding half added in the multiplier tree so the
+  // rounded value needs no adder after the register
   always_ff @(posedge clk_i) begin
     if (valid_q) begin
-      prod_q <= window_q * $signed({1'b0, recip_i});
+      prod_q <= window_q * $signed({1'b0, recip_i}) + RoundHalf;
       window_sat_prod_q <= window_sat_q;
     end
   end
 
-  // round and clip
+  // clip
   always_comb begin
-    rounded = RoundW'((prod_q + (ProdW'(1) <<< (DropBits - 1))) >>> DropBits);
+    rounded = RoundW'(prod_q >>> DropBits);
     value_fits = &rounded[RoundW-1:ElemW-1] || !(|rounded[RoundW-1:ElemW-1]);
     if (value_fits) begin
       value_o = rounded[ElemW-1:0];

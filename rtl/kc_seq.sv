@@ -130,10 +130,8 @@ module kc_seq
   logic [WideW-1:0] a00_wide;
   logic cmp_valid, cmp_pass;
   logic [SlotW-1:0] cmp_slot;
-  logic [IdxW-1:0] cmp_col;
-  logic [AccW-1:0] cmp_value;
-  logic root_req_valid_q;
-  kc_pivot_t root_req_q;
+  logic [ IdxW-1:0] cmp_col;
+  logic [ AccW-1:0] cmp_value;
 
   assign slot_start_ready_o = !start_pend_q;
   assign start_fire = slot_start_valid_i && slot_start_ready_o;
@@ -151,11 +149,9 @@ module kc_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_pend_q <= 1'b0;
-      root_req_valid_q <= 1'b0;
     end else begin
       if (start_fire) start_pend_q <= 1'b1;
       else if (!pivot_valid_i) start_pend_q <= 1'b0;
-      root_req_valid_q <= cmp_valid && cmp_pass;
     end
   end
 
@@ -172,20 +168,27 @@ module kc_seq
       nrhs_q[slot_start_i.slot] <= slot_start_i.nrhs;
       eps_al_q[slot_start_i.slot] <= AccW'(cfg_i[slot_start_i.client].epsilon) << eps_shift;
     end
-    root_req_q.slot  <= cmp_slot;
-    root_req_q.col   <= cmp_col;
-    root_req_q.value <= cmp_value;
   end
 
-  assign root_req_valid_o = root_req_valid_q;
-  assign root_req_o = root_req_q;
+  // a passing pivot goes to the square root in the cycle of its compare, whose inputs are all
+  // flops, so the square root registers it before any arithmetic
+  assign root_req_valid_o = cmp_valid && cmp_pass;
+  assign root_req_o.slot  = cmp_slot;
+  assign root_req_o.col   = cmp_col;
+  assign root_req_o.value = cmp_value;
 
   // roots, residuals and the scale queue
   logic root_go, res_go;
   logic [1:0] scale_push_valid;
   logic [1:0][SlotW-1:0] scale_push_slot;
+  logic [1:0] queue_push_valid;
+  logic [1:0][SlotW-1:0] queue_push_slot;
+  logic queue_pop;
+  logic [SlotW-1:0] queue_slot;
+  logic scale_bypass;
   logic scale_pop;
   logic [SlotW-1:0] scale_slot;
+  root_hold_t scale_root;
   logic scale_valid_q;
   kc_scale_cmd_t scale_q;
   logic recip_wr_valid_q;
@@ -211,18 +214,44 @@ module kc_seq
     end
   end
 
+  // an empty queue is bypassed, and a second push of the cycle moves to lane 0
+  assign scale_bypass = !queue_pop && scale_push_valid[0];
+
+  always_comb begin
+    queue_push_valid = scale_push_valid;
+    queue_push_slot  = scale_push_slot;
+    if (scale_bypass) begin
+      queue_push_valid   = {1'b0, scale_push_valid[1]};
+      queue_push_slot[0] = scale_push_slot[1];
+    end
+  end
+
   kc_seq_fifo2 #(
       .Width(SlotW),
       .Depth(NumSlots)
   ) u_scale_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(scale_push_valid),
-      .push_data_i (scale_push_slot),
-      .pop_valid_o (scale_pop),
+      .push_valid_i(queue_push_valid),
+      .push_data_i (queue_push_slot),
+      .pop_valid_o (queue_pop),
       .pop_ready_i (1'b1),
-      .pop_data_o  (scale_slot)
+      .pop_data_o  (queue_slot)
   );
+
+  assign scale_pop  = queue_pop || scale_bypass;
+  assign scale_slot = queue_pop ? queue_slot : scale_push_slot[0];
+
+  // a root that arrives in this cycle is not in root_q yet
+  always_comb begin
+    scale_root = root_q[scale_slot];
+    if (scale_bypass && root_go) begin
+      scale_root.col = root_i.col;
+      scale_root.recip = root_i.recip;
+      scale_root.root = root_i.root;
+      scale_root.half_exp = root_i.half_exp;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,11 +274,11 @@ module kc_seq
     scale_q.slot <= scale_slot;
     scale_q.step <= !scale_solve ? StepFactor : back_q[scale_slot] ? StepBack : StepForward;
     scale_q.nrhs <= nrhs_q[scale_slot];
-    scale_q.col <= scale_solve ? step_q[scale_slot] : root_q[scale_slot].col;
+    scale_q.col <= scale_solve ? step_q[scale_slot] : scale_root.col;
     scale_q.order <= order_q[scale_slot];
-    scale_q.recip <= root_q[scale_slot].recip;
-    scale_q.root <= root_q[scale_slot].root;
-    scale_q.half_exp <= root_q[scale_slot].half_exp;
+    scale_q.recip <= scale_root.recip;
+    scale_q.root <= scale_root.root;
+    scale_q.half_exp <= scale_root.half_exp;
     recip_wr_q.slot <= root_i.slot;
     recip_wr_q.idx <= root_i.col;
     recip_wr_q.value.half_exp <= root_i.half_exp;
@@ -727,6 +756,8 @@ module kc_seq
   `KC_COVER(seq_solve_npd_c, slot_done_valid_o && solve_q[slot_done_o.slot] && slot_done_o.not_pd)
   `KC_COVER(seq_step_with_root_c, res_go && root_go)
   `KC_COVER(seq_two_scale_push_c, scale_push_valid == 2'b11)
+  `KC_COVER(seq_scale_bypass_root_c, scale_bypass && root_go)
+  `KC_COVER(seq_scale_bypass_res_c, scale_bypass && !root_go)
   `KC_COVER(seq_d0_waits_c, start_pend_q && pivot_valid_i)
 `endif
 

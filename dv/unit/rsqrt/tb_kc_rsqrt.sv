@@ -1,7 +1,7 @@
 module tb_kc_rsqrt;
   import kc_pkg::*;
 
-  localparam int Latency = 11;
+  localparam int Latency = 10;
   localparam int RandomPerLength = 200;
   localparam int MaxBitLength = 47;
   localparam real Ulp = 1.0;
