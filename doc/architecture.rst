@@ -293,6 +293,27 @@ chain of one column is the sum of the last five rows.
      - ``root``
      - 10
 
+Solve
+-----
+
+A solve job keeps its right-hand sides in the slot next to L. Rows 0 to 7
+use only their low eight elements for L, so their high halves hold the four
+vectors: element i of right-hand side k is stored in row ``2k + i / 8`` at
+element ``8 + i mod 8``. The transfer writes b there from frame beats 9 to 12,
+and every step overwrites an element of b with its y' and then its x', so the
+solution leaves the slot in place of b.
+
+After the last column of L, the sequencer runs n forward steps and then n
+back steps. Each step is one issue. Dot unit k takes right-hand side k as its
+broadcast operand, gathered from the high halves of rows 0 to 7, and row i
+of L as its row operand for a forward step. For a back step it takes element
+i of every row instead, which is column i of L, because the issue read
+returns all 16 rows in one cycle. The unit's sum leaves the adder tree on
+residual row ``8 + k``, and the scale command scales it with the reciprocal
+of row i, read from a one-entry port of the reciprocal store. The result is
+written back as one masked element per right-hand side. After the back steps
+one capture read per right-hand side produces its solution beat.
+
 Reset
 -----
 
