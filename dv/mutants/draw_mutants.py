@@ -479,7 +479,7 @@ def draw(round_number, per_class, scratch):
     for r in rows:
         per_file[r["file"]] = per_file.get(r["file"], 0) + 1
     new_rows = []
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for key in order:
         name, number, raw = pool[key]
         if (f"rtl/{name}", number) in taken:

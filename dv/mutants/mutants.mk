@@ -1,5 +1,5 @@
 MUTANT_JOBS ?= 8
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 600
 
 mutants: venv
 	$(VENV_PY) dv/mutants/run_mutants.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
