@@ -12,10 +12,16 @@ include tools/tools.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab venv synth coverage formal mutants clean \
+.PHONY: all ci lint test elab venv synth coverage formal mutants clean \
 	test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 all: lint test elab
+
+# what every landing runs: static checks, then the tests four at a time, then coverage, proofs and mutants
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j4 test
+	$(MAKE) coverage formal mutants
 
 venv: $(VENV)/.done
 
