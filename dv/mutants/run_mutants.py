@@ -115,8 +115,14 @@ def judge(folder, status, timed_out, early):
         return "survived", "no test ran"
     if not logs:
         return "does not build", first_error(make_log)
+    # a cocotb run that wrote no results never ran its tests, so it decides nothing
+    if "cocotb" in text and not results:
+        return "does not build", "no results file"
     if status != 0:
-        return "killed", first_error(text) or "test exit status"
+        evidence = first_error(text)
+        if not evidence:
+            return "does not build", first_error(make_log) or "test exit status without a failure"
+        return "killed", evidence
     return "survived", ""
 
 

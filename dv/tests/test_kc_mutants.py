@@ -1,9 +1,12 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import Client, Env, value_of
+from kc_env import MEM_BASE, Client, Env, cycle_now, value_of
+from kc_measure import (CLIENT_MASK, SLOT_MASK, SLOT_START_CLIENT, SLOT_START_SLOT, Feeder, Handles, bit,
+                        compact_pool, set_weight, spd_source, steady_memory)
 
 ISSUE_AGE_LIMIT = 16
 NUM_SLOTS = 16
@@ -133,3 +136,100 @@ async def test_weighted_clients(dut):
     env.check_memory("weighted clients")
     env.finish()
 
+
+DEBT_SEED = 83
+LIGHT_WEIGHT = 1
+HEAVY_WEIGHT = 15
+HEAVY_RING_SIZE = 32
+LIGHT_RING_SIZE = 16
+DEBT_RUN = 7000
+GUARANTEED_SLOTS = 2
+
+
+class SlotWatch:
+    """Slots held by one client, from its slot start to the slot's release."""
+
+    def __init__(self, env, client):
+        self.env = env
+        self.client = client
+        self.core = env.dut.u_kc_chol
+        self.owner = {}
+        self.held = 0
+        self.steps = [(0, 0)]
+        self.starts = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        core = Handles(self.core, "slot_start_valid", "slot_start_ready", "slot_start",
+                       "slot_done_valid", "slot_done")
+        slot_shift = len(core.slot_done) - 4
+        edge = RisingEdge(self.env.dut.clk)
+        while True:
+            await edge
+            if value_of(self.env.dut.rst_ni) != 1:
+                continue
+            now = cycle_now()
+
+            # a release before a start in the same cycle
+            if bit(core.slot_done_valid):
+                slot = (value_of(core.slot_done) or 0) >> slot_shift & SLOT_MASK
+                if self.owner.pop(slot, None) == self.client:
+                    self.held -= 1
+            if bit(core.slot_start_valid) and bit(core.slot_start_ready):
+                packed = value_of(core.slot_start) or 0
+                client = packed >> SLOT_START_CLIENT & CLIENT_MASK
+                self.owner[packed >> SLOT_START_SLOT & SLOT_MASK] = client
+                if client == self.client:
+                    self.held += 1
+                    self.starts.append(now)
+            if self.held != self.steps[-1][1]:
+                self.steps.append((now, self.held))
+
+    def peak(self, start, end):
+        level = 0
+        peak = 0
+        for cycle, value in self.steps:
+            if cycle >= end:
+                break
+            if cycle < start:
+                level = value
+                continue
+            peak = max(peak, value)
+        return max(peak, level)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_light_client_debt(dut):
+    env = await start(dut, DEBT_SEED)
+    steady_memory(env)
+    pool = compact_pool()
+    feeder = Feeder(env, pool)
+    weights = (HEAVY_WEIGHT, LIGHT_WEIGHT, HEAVY_WEIGHT, HEAVY_WEIGHT)
+    light = weights.index(LIGHT_WEIGHT)
+
+    for index, weight in enumerate(weights):
+        size = LIGHT_RING_SIZE if index == light else HEAVY_RING_SIZE
+        client = Client(env, index, MEM_BASE + 32 * HEAVY_RING_SIZE * index, size)
+        await set_weight(env, index, weight)
+        await client.configure()
+        rng = np.random.default_rng([DEBT_SEED, index])
+        feeder.add(client, spd_source(env, pool, rng, lambda: 16, 0x2000 * (index + 1)))
+    watch = SlotWatch(env, light)
+    begin = cycle_now()
+    feeder.start(interval=32)
+    await ClockCycles(dut.clk, DEBT_RUN)
+    end = cycle_now()
+    await feeder.drain()
+
+    # The light client is charged 15 for every order-16 job it gets under the
+    # guarantee and refilled only 16 per round, so it is in debt from its first
+    # two dispatches on and its debt passes -256 after about 5000 cycles. In
+    # debt it is dispatched only while its slots and landing frames number fewer
+    # than two, so it can never hold more than two slots.
+    peak = watch.peak(begin, end)
+    env.log.info(f"light client: {len(watch.starts)} slot starts in {end - begin} cycles, at most {peak} slots held")
+    env.check(peak <= GUARANTEED_SLOTS,
+              f"weight {LIGHT_WEIGHT} client held {peak} slots, more than the {GUARANTEED_SLOTS} guaranteed")
+
+    env.check_memory("light client debt")
+    env.finish()
