@@ -117,7 +117,7 @@ configuration (16 slots, eight dot units), with the memory model's fixed
 | Batch rate of order-16 solves with four right-hand sides | none stated | 14.96 jobs per 1,000 cycles | `make test-solve` |
 | Synthesis at 3.0 ns, slow corner | no negative slack | +143 ps, 635,045 cells, 97,508 um2 | `make synth` |
 | Line and branch coverage of the RTL | 90% | 99.8% lines, 98.4% branches | `make coverage` |
-| Mutants (30 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 26 killed, 1 equivalent, 2 waived, 1 open | `make mutants` |
+| Mutants (30 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 6 of 6 (4 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 
 ## Known issues
@@ -133,8 +133,8 @@ configuration (16 slots, eight dot units), with the memory model's fixed
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
 - Mutants m02 and m24 (issue-age order of the arbiter) are waived, because no
-  slot waits 16 cycles in top-level traffic, and m30 (deficit width of the
-  scheduler) has no killing test yet.
+  slot waits 16 cycles in top-level traffic and the arbiter has no unit
+  testbench.
 - The bounded proofs reach depth 10 (scheduler) and 13 (sequencer), and the
   arbiter's grant bound is proved with four requesting slots, not sixteen.
 - The drain test uses factor jobs only; the drain bound with solve jobs in
