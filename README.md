@@ -116,7 +116,7 @@ configuration (16 slots, eight dot units), with the memory model's fixed
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Batch rate of order-16 solves with four right-hand sides | none stated | 14.96 jobs per 1,000 cycles | `make test-solve` |
 | Synthesis at 3.0 ns, slow corner | no negative slack | +143 ps, 635,045 cells, 97,508 um2 | `make synth` |
-| Line and branch coverage of the RTL | 90% | 99.8% lines, 98.4% branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.3% lines, 98.4% branches | `make coverage` |
 | Mutants (30 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 6 of 6 (4 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 
