@@ -29,3 +29,10 @@ endef
 
 # start every flop of the block from a random value in two-state mode
 RANDOM_INIT_ARGS := --two-state=random:7 --two-state-module kc_chol
+
+# every tool that the landing check needs must be on the path
+define tools_check
+for tool in $(SIM_BIN) $(SYN_BIN) verilator slang sby; do \
+  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+done
+endef
