@@ -14,9 +14,9 @@ reciprocal square root, and writes L in INT16 with a per-matrix exponent, the
         +--------v--------+   descriptors   +--------+-v---------------------+
         |    kc_regs      |<--------------->|           kc_dma                |
         | 4 rings, queues |                 | 16 read contexts, landing frames|
-        | windows, irq    |                 | unpacker, row and record writes |
+        | windows, irq    |                 | unpacker, line, record writes   |
         +--------+--------+                 +----+---------------+------^-----+
-                 | jobs                          | slot writes   |      | rows
+                 | jobs                          | slot writes   |      | lines
         +--------v--------+  loads, transfers    |               |      |
         |    kc_sched     |<-------------------->|               |      |
         | DRR, 48 tags,   |                      v               v      |
