@@ -36,3 +36,6 @@ for tool in $(SIM_BIN) $(SYN_BIN) verilator slang sby; do \
   command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 done
 endef
+
+# a parameter of the simulated top: $(call sim_param,name,value)
+sim_param = -G $(1)=$(2)
