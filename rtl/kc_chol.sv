@@ -2,7 +2,10 @@
 
 module kc_chol
   import kc_pkg::*;
-(
+#(
+    // dot units built, 8 in the shipped block, 4, 2 or 1 for the routing configuration
+    parameter int unsigned NumDotUnits = NumDot
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic [           7:0] inst_id_i,
@@ -151,7 +154,9 @@ module kc_chol
   );
 
   // registers and client queues
-  kc_regs u_regs (
+  kc_regs #(
+      .NumDotUnits(NumDotUnits)
+  ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .inst_id_i           (inst_id_i),

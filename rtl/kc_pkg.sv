@@ -29,6 +29,8 @@ package kc_pkg;
   localparam int unsigned IdxW = $clog2(MaxOrder);
   localparam int unsigned OrderW = IdxW + 1;
   localparam int unsigned DotW = $clog2(NumDot);
+  localparam int unsigned MaxPasses = NumBanks;
+  localparam int unsigned PassW = $clog2(MaxPasses);
 
   // number formats
   localparam int unsigned AW = 16;
@@ -277,7 +279,10 @@ package kc_pkg;
   } kc_step_e;
 
   // column issue, sequencer to dot array, aligned with the read data
+  // pass is the bank group that the units serve, last marks the final pass of the column or step
   typedef struct packed {
+    logic [PassW-1:0] pass;
+    logic last;
     kc_step_e step;
     logic [NrhsW-1:0] nrhs;
     logic [SlotW-1:0] slot;

@@ -2,7 +2,9 @@
 
 module kc_regs
   import kc_pkg::*;
-(
+#(
+    parameter int unsigned NumDotUnits = NumDot
+) (
     input logic       clk_i,
     input logic       rst_ni,
     input logic [7:0] inst_id_i,
@@ -56,7 +58,7 @@ module kc_regs
   localparam logic [ApbDataW-1:0] ConfigValue = {
     ConfigFieldW'(NumClients),
     ConfigFieldW'(NumTags),
-    ConfigFieldW'(NumDot),
+    ConfigFieldW'(NumDotUnits),
     ConfigFieldW'(NumSlots)
   };
 

@@ -174,6 +174,8 @@ module kc_seq_capture
     data_q.tail_slot <= read_q.tail_slot;
     data_q.tail_kind <= read_q.tail_kind;
     push_q <= data_q;
+    issue_q.pass <= '0;
+    issue_q.last <= 1'b1;
     issue_q.step <= read_q.op_step;
     issue_q.nrhs <= slot_nrhs_i[read_q.op_slot];
     issue_q.slot <= read_q.op_slot;

@@ -1,4 +1,6 @@
-module kc_chol_tb;
+module kc_chol_tb #(
+    parameter int unsigned NumDotUnits = 8
+);
 
   logic         clk;
   logic         rst_ni;
@@ -57,7 +59,9 @@ module kc_chol_tb;
 
   logic [  3:0] irq;
 
-  kc_chol u_kc_chol (
+  kc_chol #(
+      .NumDotUnits(NumDotUnits)
+  ) u_kc_chol (
       .clk_i          (clk),
       .rst_ni         (rst_ni),
       .inst_id_i      (inst_id),
