@@ -9,6 +9,10 @@ BEAT_BYTES = 32
 ID_VALUE = 0x4B430100
 CONFIG_VALUE = 0x04300810
 NUM_CLIENTS = 4
+DOT_UNITS = 8
+DOT_UNIT_COUNTS = (1, 2, 4, 8)
+CONFIG_DOT_SHIFT = 8
+CONFIG_DOT_MASK = 0xFF << CONFIG_DOT_SHIFT
 
 # record status codes
 DONE = 0
@@ -621,6 +625,12 @@ class ClientRegs:
         self.fail_index = 0
 
 
+def config_value(dot_units=DOT_UNITS):
+    if dot_units not in DOT_UNIT_COUNTS:
+        raise ValueError(f"{dot_units} dot units, the block is built with {DOT_UNIT_COUNTS}")
+    return CONFIG_VALUE & ~CONFIG_DOT_MASK | dot_units << CONFIG_DOT_SHIFT
+
+
 class RegisterModel:
     """Reset values and access rules of the APB registers.
 
@@ -628,8 +638,9 @@ class RegisterModel:
     by the caller through the event methods.
     """
 
-    def __init__(self, inst_id=0):
+    def __init__(self, inst_id=0, dot_units=DOT_UNITS):
         self.inst_id = inst_id
+        self.dot_units = dot_units
         self.reset()
 
     def reset(self):
@@ -653,7 +664,7 @@ class RegisterModel:
             value = {
                 REG_ID: ID_VALUE,
                 REG_INSTANCE: self.inst_id & 0xFF,
-                REG_CONFIG: CONFIG_VALUE,
+                REG_CONFIG: config_value(self.dot_units),
                 REG_IRQ_SUMMARY: self.irq_lines(),
             }.get(offset)
             return (0, True) if value is None else (value, False)

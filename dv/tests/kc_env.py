@@ -1,4 +1,5 @@
 import logging
+import os
 import random
 from collections import deque
 
@@ -32,6 +33,19 @@ L_OFFSET = 0x200
 MAX_READS = 16
 MAX_WRITES = 128
 BEAT = 32
+
+# dot units of the simulated block, set by the make target with the top parameter
+DOT_UNITS = int(os.environ.get("KC_DOT_UNITS", km.DOT_UNITS))
+if DOT_UNITS not in km.DOT_UNIT_COUNTS:
+    raise ValueError(f"KC_DOT_UNITS {DOT_UNITS}, the block is built with {km.DOT_UNIT_COUNTS}")
+
+# a column takes up to eight passes at one unit, so waits grow by that factor
+# and stay exactly as they were at eight units
+PASSES = km.DOT_UNITS // DOT_UNITS
+
+
+def stretched(cycles):
+    return cycles * PASSES
 
 
 def cycle_now():
@@ -499,7 +513,8 @@ class Env:
         self.rng = np.random.default_rng(seed)
         self.errors = []
         self.log = logging.getLogger("cocotb.kc_env")
-        self.model = km.RegisterModel(inst_id)
+        self.model = km.RegisterModel(inst_id, DOT_UNITS)
+        self.dot_units = DOT_UNITS
         self.inst_id = inst_id
         self.coverage = {}
         self.windows = {}
@@ -560,6 +575,12 @@ class Env:
         await ClockCycles(self.dut.clk, 4)
         self.model.reset()
         self.windows = {}
+
+        # the count the run was built for must be the one in CONFIG
+        config = await self.read_reg(km.REG_CONFIG, label="dot units: ")
+        self.dot_units = (config & km.CONFIG_DOT_MASK) >> km.CONFIG_DOT_SHIFT
+        self.check(self.dot_units == DOT_UNITS,
+                   f"CONFIG reports {self.dot_units} dot units, the run is set for {DOT_UNITS}")
 
     async def reset_in_traffic(self, first_access):
         await FallingEdge(self.dut.clk)
@@ -700,7 +721,8 @@ class Env:
         expected = self.model.irq_lines()
         self.check(seen == expected, f"{label}irq_o {seen}, expected {expected}")
 
-    async def wait_drained(self, client, budget=4000):
+    async def wait_drained(self, client, budget=None):
+        budget = budget or stretched(4000)
         start = cycle_now()
         while True:
             status = await self.client_read(client, km.STATUS, check=False)
@@ -910,11 +932,12 @@ def check_job_memory(env, job, label):
             return
 
 
-async def run_batch(env, client, descs, stall_budget=3000, chunk_rng=None):
+async def run_batch(env, client, descs, stall_budget=None, chunk_rng=None):
     """Post descriptors as ring space allows and collect every record.
 
     With chunk_rng, TAIL is written after random groups of one to eight entries.
     """
+    stall_budget = stall_budget or stretched(3000)
     queue = deque(descs)
     while queue or client.pending:
         posted = 0
