@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, Lock, RisingEdge
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import JOB_STRIDE, L_OFFSET, MEM_BASE, MEM_SIZE, RING_AREA, cycle_now, value_of
+from kc_env import DOT_UNITS, JOB_STRIDE, L_OFFSET, MEM_BASE, MEM_SIZE, RING_AREA, cycle_now, stretched, value_of
 
 SLOT_START_SLOT = 48
 SLOT_START_CLIENT = 40
@@ -22,6 +22,11 @@ COMPACT_STRIDE = 0x280
 COMPACT_L_OFFSET = 0x120
 
 log = logging.getLogger("cocotb.kc_measure")
+
+
+def at_count(name):
+    """Name of a figure, with the dot-unit count when it is not the full one."""
+    return name if DOT_UNITS == km.DOT_UNITS else f"{name} at {DOT_UNITS} dot units"
 
 
 def figure(name, value, target=None, unit=""):
@@ -243,10 +248,10 @@ class Feeder:
     lock, so that a post and its doorbell are never split by a feeder step.
     """
 
-    def __init__(self, env, pool, budget=3000):
+    def __init__(self, env, pool, budget=None):
         self.env = env
         self.pool = pool
-        self.budget = budget
+        self.budget = budget or stretched(3000)
         self.lock = Lock()
         self.sources = {}
         self.seen = {}

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import MEM_BASE, MEM_SIZE, RING_AREA, Client, Env, run_batch, value_of
+from kc_env import MEM_BASE, MEM_SIZE, RING_AREA, Client, Env, run_batch, stretched, value_of
 
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 UNMAPPED = [0x010, 0x020, 0x0F0, 0x0FC, 0x134, 0x138, 0x13C, 0x174, 0x1B8, 0x1FC, 0x200, 0x7F0, 0xFFC]
@@ -26,7 +26,7 @@ async def read_all(env, label=""):
     env.check_irq(label)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(400), timeout_unit="us")
 async def test_registers(dut):
     env = await start(dut, 11)
     await read_all(env, "reset: ")
@@ -139,7 +139,7 @@ async def test_registers(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(600), timeout_unit="us")
 async def test_every_order(dut):
     env = await start(dut, 21)
     rng = env.rng
@@ -156,7 +156,7 @@ async def test_every_order(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_mixed_batch(dut):
     env = await start(dut, 31)
     rng = env.rng
@@ -182,7 +182,7 @@ async def test_mixed_batch(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(400), timeout_unit="us")
 async def test_order_one(dut):
     env = await start(dut, 41)
     client = Client(env, 0, MEM_BASE, 16)
@@ -208,7 +208,7 @@ async def test_order_one(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(600), timeout_unit="us")
 async def test_diagonal_extremes(dut):
     env = await start(dut, 51)
     rng = env.rng
@@ -255,7 +255,7 @@ async def test_diagonal_extremes(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=800, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(800), timeout_unit="us")
 async def test_failures(dut):
     env = await start(dut, 61)
     rng = env.rng
@@ -311,7 +311,7 @@ async def test_failures(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=800, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(800), timeout_unit="us")
 async def test_disable_in_traffic(dut):
     env = await start(dut, 91)
     rng = env.rng
@@ -323,7 +323,7 @@ async def test_disable_in_traffic(dut):
         n = int(rng.integers(1, 17))
         client.post(st.place(env, allocator, st.good_spd(rng, n, 6), 6, 0x9000 + tag))
     await client.ring_doorbell()
-    await client.collect(3000, keep=len(client.pending) - 5)
+    await client.collect(stretched(3000), keep=len(client.pending) - 5)
 
     # disable with work queued, drain, and check that HEAD stays put
     await client.disable()
@@ -337,13 +337,13 @@ async def test_disable_in_traffic(dut):
 
     # enable again and finish the ring
     await client.enable()
-    await client.collect(3000)
+    await client.collect(stretched(3000))
     await read_all(env, "disable in traffic: ")
     env.check_memory("disable in traffic")
     env.finish()
 
 
-@cocotb.test(timeout_time=800, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(800), timeout_unit="us")
 async def test_reset_in_traffic(dut):
     env = await start(dut, 71)
     rng = env.rng
@@ -354,7 +354,7 @@ async def test_reset_in_traffic(dut):
         n = int(rng.integers(4, 17))
         client.post(st.place(env, allocator, st.good_spd(rng, n, 2), 2, 0x7000 + tag))
     await client.ring_doorbell()
-    await client.collect(3000, keep=len(client.pending) - 3)
+    await client.collect(stretched(3000), keep=len(client.pending) - 3)
 
     # bytes the interrupted jobs may have touched
     allowed = np.zeros(MEM_SIZE, dtype=bool)
@@ -403,7 +403,7 @@ async def test_reset_in_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=800, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(800), timeout_unit="us")
 async def test_bad_descriptors(dut):
     env = await start(dut, 81)
     rng = env.rng

@@ -4,9 +4,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
+import kc_model as km
 import kc_stimulus as st
-from kc_env import MEM_BASE, Client, Env, cycle_now
-from kc_measure import Feeder, Probe, compact_pool, figure, mixed_orders, set_weight, spd_source, steady_memory
+from kc_env import DOT_UNITS, MEM_BASE, Client, Env, cycle_now, stretched
+from kc_measure import (Feeder, Probe, at_count, compact_pool, figure, mixed_orders, set_weight, spd_source,
+                        steady_memory)
 
 SEED = 301
 LOAD_WEIGHTS = (4, 2, 1)
@@ -18,7 +20,10 @@ WARM_UP = 1500
 PHASES = 10
 PHASE_STEP = 23
 BOUND = 1.5
-BUDGET = 6000
+BUDGET = stretched(6000)
+
+# the bound is that of the full block, a reduced build only prints its figures
+CHECKED = DOT_UNITS == km.DOT_UNITS
 
 
 async def timed_job(env, probe, feeder, client, pool, a, tag):
@@ -63,7 +68,7 @@ async def next_boundary(dut, probe, client):
         await ClockCycles(dut.clk, 1)
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(300), timeout_unit="us")
 async def test_idle_client_latency(dut):
     env = Env(dut, SEED)
     steady_memory(env)
@@ -90,7 +95,7 @@ async def test_idle_client_latency(dut):
     reference = await timed_job(env, probe, feeder, idle, pool, a, next(tags))
     env.check(reference is not None, "idle-engine latency not measured")
     reference = reference or 1
-    figure("idle-engine latency", reference, unit="cycles")
+    figure(at_count("idle-engine latency"), reference, unit="cycles")
     limit = BOUND * reference
 
     # injection phases under mixed load
@@ -111,11 +116,12 @@ async def test_idle_client_latency(dut):
             env.log.info(f"phase {phase} (offset {phase * PHASE_STEP}): {latency} cycles")
     await feeder.drain()
     worst = max(latencies, default=0)
-    figure("worst loaded latency",
+    figure(at_count("worst loaded latency"),
            f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases",
-           f"<= {limit:.0f} cycles")
+           f"<= {limit:.0f} cycles" if CHECKED else None)
     env.check(len(latencies) == PHASES, f"{len(latencies)} of {PHASES} phases measured")
-    env.check(worst <= limit, f"worst loaded latency {worst} cycles, limit {limit:.0f}")
+    if CHECKED:
+        env.check(worst <= limit, f"worst loaded latency {worst} cycles, limit {limit:.0f}")
 
     # rings headed by an order-16 job and many order-1 jobs
     for client in loaded:
@@ -139,9 +145,10 @@ async def test_idle_client_latency(dut):
     latency = await timed_job(env, probe, feeder, idle, pool, a, next(tags))
     await feeder.drain()
     latency = latency or 0
-    figure("latency behind order-1 queues", f"{latency} cycles, {latency / reference:.2f} x idle",
-           f"<= {limit:.0f} cycles")
-    env.check(latency <= limit, f"latency behind order-1 queues {latency} cycles, limit {limit:.0f}")
+    figure(at_count("latency behind order-1 queues"), f"{latency} cycles, {latency / reference:.2f} x idle",
+           f"<= {limit:.0f} cycles" if CHECKED else None)
+    if CHECKED:
+        env.check(latency <= limit, f"latency behind order-1 queues {latency} cycles, limit {limit:.0f}")
 
     env.check_memory("latency")
     env.finish()

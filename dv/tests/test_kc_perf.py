@@ -1,17 +1,21 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+import kc_model as km
 import kc_stimulus as st
-from kc_env import MEM_BASE, Client, Env
-from kc_measure import Probe, SlotPool, figure, steady_memory
+from kc_env import DOT_UNITS, MEM_BASE, Client, Env, stretched
+from kc_measure import Probe, SlotPool, at_count, figure, steady_memory
 
 BATCH = 64
 ORDER = 16
 RING_SIZE = 128
 CYCLE_TARGET = 2000
 
+# the target is that of the full block, a reduced build only prints its figures
+TARGET = CYCLE_TARGET if DOT_UNITS == km.DOT_UNITS else None
 
-@cocotb.test(timeout_time=200, timeout_unit="us")
+
+@cocotb.test(timeout_time=stretched(200), timeout_unit="us")
 async def test_batch_throughput(dut):
     env = Env(dut, 101)
     steady_memory(env)
@@ -30,7 +34,7 @@ async def test_batch_throughput(dut):
     await client.ring_doorbell()
     await ClockCycles(dut.clk, 1)
     start = probe.last_tail_write(0)
-    await client.collect(3000)
+    await client.collect(stretched(3000))
     env.check(len(client.results) == BATCH, f"{len(client.results)} of {BATCH} records retired")
 
     # from the doorbell to the last record's data beat
@@ -39,15 +43,15 @@ async def test_batch_throughput(dut):
     env.check(start is not None and end is not None, "doorbell or last record not seen on the bus")
     if start is not None and end is not None:
         cycles = end - start
-        figure("batch cycles", cycles, f"<= {CYCLE_TARGET}", "cycles")
+        figure(at_count("batch cycles"), cycles, TARGET and f"<= {TARGET}", "cycles")
         for label, name in (("slot store read port", "rd"), ("scale lanes", "scale"),
                             ("square-root unit", "root"), ("dot-array issue", "issue"),
                             ("R channel", "r"), ("W channel", "w")):
-            figure(f"{label} utilisation", f"{100 * probe.utilisation(name, start, end + 1):.1f} %")
-        figure("peak outstanding writes", probe.peak_outstanding(start, end + 1))
+            figure(at_count(f"{label} utilisation"), f"{100 * probe.utilisation(name, start, end + 1):.1f} %")
+        figure(at_count("peak outstanding writes"), probe.peak_outstanding(start, end + 1))
         data_writes = [address for awid, address, cycle in probe.aw_log
                        if awid == 0 and start <= cycle <= end]
-        figure("data writes per matrix", f"{len(data_writes) / BATCH:.1f} "
+        figure(at_count("data writes per matrix"), f"{len(data_writes) / BATCH:.1f} "
                f"({len(set(data_writes)) / BATCH:.1f} distinct beats)")
         starts = probe.starts[0].cycles
         issues = probe.series["issue"].cycles
@@ -56,8 +60,8 @@ async def test_batch_throughput(dut):
             f"last slot start {starts[-1] - start}, last issue {issues[-1] - start}, "
             f"last record {cycles} cycles"
         )
-        env.check(cycles <= CYCLE_TARGET,
-                  f"{BATCH} order-{ORDER} matrices took {cycles} cycles, target {CYCLE_TARGET}")
+        if TARGET is not None:
+            env.check(cycles <= TARGET, f"{BATCH} order-{ORDER} matrices took {cycles} cycles, target {TARGET}")
 
     env.check_memory("batch")
     env.finish()

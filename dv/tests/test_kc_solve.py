@@ -4,11 +4,12 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import MEM_BASE, Client, Env, cycle_now, run_batch, value_of
+from kc_env import DOT_UNITS, MEM_BASE, Client, Env, cycle_now, run_batch, stretched, value_of
 
 B_AREA = MEM_BASE + 0x30000
 B_STRIDE = 0x200
 SLOT = 16
+COUNT = "" if DOT_UNITS == km.DOT_UNITS else f" dot_units={DOT_UNITS}"
 
 
 class RhsAllocator:
@@ -79,7 +80,7 @@ def attach_rhs(client, saved, first=0):
         job.rhs = saved.get(job.desc.user_tag, [])
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(2000), timeout_unit="us")
 async def test_solve_random(dut):
     env = await start(dut, 101)
     rng = env.rng
@@ -108,7 +109,7 @@ async def test_solve_random(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(2000), timeout_unit="us")
 async def test_solve_mixed(dut):
     env = await start(dut, 111)
     rng = env.rng
@@ -135,7 +136,7 @@ async def test_solve_mixed(dut):
             client.post(desc)
         await client.ring_doorbell()
     for client in clients:
-        await client.collect(6000)
+        await client.collect(stretched(6000))
     checked = 0
     for client in clients:
         attach_rhs(client, saved)
@@ -145,7 +146,7 @@ async def test_solve_mixed(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(2000), timeout_unit="us")
 async def test_solve_failures(dut):
     env = await start(dut, 121)
     rng = env.rng
@@ -201,7 +202,7 @@ async def test_solve_failures(dut):
         else:
             client.post(desc)
     await client.ring_doorbell()
-    await client.collect(4000)
+    await client.collect(stretched(4000))
     want = {0xB010: km.NOT_PD, 0xB009: km.NOT_PD, 0xB002: km.NOT_PD, 0xB020: km.NOT_PD,
             0xB030: km.READ_ERR, 0xB031: km.READ_ERR, 0xB040: km.DONE, 0xB060: km.DONE}
     for tag in range(7):
@@ -237,7 +238,7 @@ async def slot_time(env, client, allocator, rhs_allocator, solve, tag):
         if begin is not None and value_of(top.slot_done_valid):
             end = cycle_now()
             break
-    await client.collect(2000)
+    await client.collect(stretched(2000))
     return end - begin
 
 
@@ -257,11 +258,11 @@ async def batch_rate(env, clients, allocator, rhs_allocator, count, solve, tag):
             client.post(desc)
         await client.ring_doorbell()
     for client in clients:
-        await client.collect(6000)
+        await client.collect(stretched(6000))
     return count / (cycle_now() - begin)
 
 
-@cocotb.test(timeout_time=3000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(3000), timeout_unit="us")
 async def test_solve_figures(dut):
     env = await start(dut, 131)
     clients = [Client(env, c, MEM_BASE + 0x400 * c, 32) for c in range(4)]
@@ -274,16 +275,16 @@ async def test_solve_figures(dut):
     solve_cycles = await slot_time(env, clients[0], allocator, rhs_allocator, True, 0xC001)
     added = solve_cycles - factor_cycles
     env.check(added > 0, f"solve slot time {solve_cycles} not above factor slot time {factor_cycles}")
-    env.log.info(f"FIGURE solve_added_slot_cycles order=16 nrhs=4 {added} "
+    env.log.info(f"FIGURE solve_added_slot_cycles order=16 nrhs=4{COUNT} {added} "
                  f"(factor {factor_cycles}, factor and solve {solve_cycles}, "
                  f"{added * 3.0:.0f} ns at 3.0 ns)")
 
     count = 64
     factor_rate = await batch_rate(env, clients, allocator, rhs_allocator, count, False, 0xC100)
     solve_rate = await batch_rate(env, clients, allocator, rhs_allocator, count, True, 0xC200)
-    env.log.info(f"FIGURE batch_rate order=16 factor {factor_rate * 1000:.2f} jobs per 1000 cycles "
+    env.log.info(f"FIGURE batch_rate order=16{COUNT} factor {factor_rate * 1000:.2f} jobs per 1000 cycles "
                  f"({factor_rate / 3.0e-9 / 1e6:.2f} M jobs/s)")
-    env.log.info(f"FIGURE batch_rate order=16 nrhs=4 solve {solve_rate * 1000:.2f} jobs per 1000 cycles "
+    env.log.info(f"FIGURE batch_rate order=16 nrhs=4{COUNT} solve {solve_rate * 1000:.2f} jobs per 1000 cycles "
                  f"({solve_rate / 3.0e-9 / 1e6:.2f} M jobs/s)")
     env.check(solve_rate > 0 and solve_rate <= factor_rate * 1.05,
               f"solve rate {solve_rate} against factor rate {factor_rate}")
