@@ -6,14 +6,17 @@ from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import BEAT, CLOCK_NS, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, value_of
+from kc_env import BEAT, CLOCK_NS, JOB_STRIDE, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, stretched, value_of
+from kc_measure import at_count, figure
 
 SLVERR = 2
 DECERR = 3
-STALL = 3000
+STALL = stretched(3000)
 ENABLED = 1
 DRAINED = 2
 HALTED = 4
+DRAIN_LIMIT = 2048
+RHS = 4
 CLIENTS = range(km.NUM_CLIENTS)
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 
@@ -25,7 +28,7 @@ async def start(dut, seed):
 
 
 async def guarded(env, body, cycles):
-    await with_timeout(body, cycles * CLOCK_NS, "ns")
+    await with_timeout(body, stretched(cycles) * CLOCK_NS, "ns")
     env.finish()
 
 
@@ -174,7 +177,7 @@ def covered(intervals, start, end):
 # isolation
 
 
-@cocotb.test(timeout_time=1500, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
 async def test_four_clients(dut):
     env = await start(dut, 101)
     rng = env.rng
@@ -225,7 +228,7 @@ async def test_four_clients(dut):
 # errors
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_read_error(dut):
     env = await start(dut, 102)
     rng = env.rng
@@ -261,7 +264,7 @@ async def test_read_error(dut):
     await guarded(env, body(), 30000)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_write_error(dut):
     env = await start(dut, 103)
     rng = env.rng
@@ -330,7 +333,7 @@ async def halt_and_recover(env, client, descs, clean, cause, expected_index, lab
     return fail_index, head, ok and await drive(client, clean)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_descriptor_error(dut):
     env = await start(dut, 104)
     rng = env.rng
@@ -363,7 +366,7 @@ async def test_descriptor_error(dut):
     await guarded(env, body(), 40000)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_record_error(dut):
     env = await start(dut, 105)
     rng = env.rng
@@ -398,7 +401,62 @@ async def test_record_error(dut):
 # disable and drain
 
 
-@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def measure_drain(env, victim, owned, label):
+    """Disable the victim, wait for DRAINED on its irq line and check the net drain time.
+
+    Returns the drain cycle, or None when the client did not drain.
+    """
+    c = victim.index
+    in_flight = len(victim.pending)
+
+    # irq_o carries DRAINED alone, which gives the exact drain cycle
+    await env.client_write(c, km.CTRL, 0)
+    disabled = cycle_now()
+    while not value_of(env.dut.irq) >> c & 1:
+        await RisingEdge(env.dut.clk)
+        if cycle_now() - disabled > stretched(20000):
+            env.error(f"client {c} did not drain")
+            return None
+    drained = cycle_now()
+    env.model.became_drained(c)
+    total = drained - disabled
+    memory = covered(spans(env.monitor.trace, owned), disabled, drained)
+    await victim.sync_head()
+    env.log.info(f"drain: {total} cycles from the disable write to DRAINED, {memory} of them "
+                 f"waiting on memory, {total - memory} net, {in_flight - len(victim.pending)} records "
+                 f"written after the disable")
+    figure(at_count(f"drain time with {label}, whole drain"), total, unit="cycles")
+    figure(at_count(f"drain time with {label}, net of memory time"), total - memory, f"<= {DRAIN_LIMIT}",
+           "cycles")
+    env.check(total - memory <= DRAIN_LIMIT, f"drain took {total - memory} cycles net of memory time")
+    return drained
+
+
+async def resume_after_drain(env, victim):
+    c = victim.index
+    check_untouched(env, victim, "drain")
+    for offset in km.CLIENT_REGISTERS.values():
+        await env.read_reg(km.client_address(c, offset), label="drained: ")
+    await env.client_write(c, km.IRQ_STATUS, km.IRQ_DRAINED | km.IRQ_DONE)
+    await victim.enable()
+    return await victim.collect(STALL)
+
+
+def solve_jobs(env, rng, allocator, count, tag_base):
+    """Order-16 solves with four right-hand sides at the top of each job buffer."""
+    descs = []
+    for index in range(count):
+        frac = 2 * int(rng.integers(0, 8))
+        desc = st.place(env, allocator, st.good_spd(rng, 16, frac), frac, tag_base + index, opcode=1,
+                        nrhs=RHS, bfrac=int(rng.integers(0, 16)))
+        desc.b_addr = desc.a_addr + JOB_STRIDE - BEAT * RHS
+        for k in range(RHS):
+            env.write_memory(desc.b_addr + BEAT * k, km.pack_b(rng.integers(-32768, 32768, 16)))
+        descs.append(desc)
+    return descs
+
+
+@cocotb.test(timeout_time=stretched(1200), timeout_unit="us")
 async def test_drain_time(dut):
     env = await start(dut, 106)
     rng = env.rng
@@ -420,31 +478,10 @@ async def test_drain_time(dut):
             victim.post(desc)
         await victim.ring_doorbell()
         await victim.collect(STALL, keep=len(victim.pending) - 4)
-
-        # irq_o[3] carries DRAINED alone, which gives the exact drain cycle
-        await env.client_write(3, km.CTRL, 0)
-        disabled = cycle_now()
-        while not value_of(dut.irq) >> 3 & 1:
-            await RisingEdge(dut.clk)
-            if cycle_now() - disabled > 20000:
-                env.error("client 3 did not drain")
-                return False
-        drained = cycle_now()
-        env.model.became_drained(3)
-        total = drained - disabled
-        memory = covered(spans(env.monitor.trace, owned), disabled, drained)
-        env.log.info(f"drain: {total} cycles from the disable write to DRAINED, {memory} of them "
-                     f"waiting on memory, {total - memory} net")
-        env.check(total - memory <= 2048, f"drain took {total - memory} cycles net of memory time")
+        if await measure_drain(env, victim, owned, "factor jobs") is None:
+            return False
         env.monitor.trace = None
-
-        await victim.sync_head()
-        check_untouched(env, victim, "drain")
-        for offset in km.CLIENT_REGISTERS.values():
-            await env.read_reg(km.client_address(3, offset), label="drained: ")
-        await env.client_write(3, km.IRQ_STATUS, km.IRQ_DRAINED | km.IRQ_DONE)
-        await victim.enable()
-        return await victim.collect(STALL)
+        return await resume_after_drain(env, victim)
 
     async def body():
         results = await together(load(0), load(1), load(2), disable_and_drain())
@@ -454,7 +491,54 @@ async def test_drain_time(dut):
     await guarded(env, body(), 60000)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
+async def test_drain_time_solve(dut):
+    env = await start(dut, 112)
+    rng = env.rng
+    clients = await make_clients(env)
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    victim = clients[3]
+    await env.client_write(3, km.IRQ_ENABLE, km.IRQ_DRAINED)
+    env.monitor.trace = []
+    low, high = st.window(3)
+    load_jobs = 44
+    records_at_drain = {}
+
+    def owned(kind, awid, address):
+        return awid == 4 or (address is not None and low <= address < high)
+
+    async def load(c):
+        return await drive(clients[c], solve_jobs(env, rng, allocators[c], load_jobs, 0x6400 + 0x100 * c))
+
+    async def disable_and_drain():
+        for desc in solve_jobs(env, rng, allocators[3], 28, 0x6700):
+            victim.post(desc)
+        await victim.ring_doorbell()
+        await victim.collect(STALL, keep=len(victim.pending) - 4)
+        drained = await measure_drain(env, victim, owned, f"order-16 solves of {RHS} right-hand sides")
+        if drained is None:
+            return False
+        for c in (0, 1, 2):
+            records_at_drain[c] = sum(1 for event in env.monitor.trace
+                                      if event[1] == "aw" and event[2] == 1 + c and event[0] <= drained)
+        env.monitor.trace = None
+        return await resume_after_drain(env, victim)
+
+    async def body():
+        results = await together(load(0), load(1), load(2), disable_and_drain())
+        env.check(all(results), "batch stalled")
+
+        # the other clients must still have had work queued when the victim drained
+        env.log.info(f"records of the loading clients at the drain: {records_at_drain}")
+        for c, records in records_at_drain.items():
+            env.check(records <= load_jobs - 8,
+                      f"stimulus: client {c} had written {records} of {load_jobs} records when client 3 drained")
+        await final_checks(env, clients, "drain time with solves")
+
+    await guarded(env, body(), 80000)
+
+
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_weight_change(dut):
     env = await start(dut, 107)
     rng = env.rng
@@ -484,7 +568,7 @@ async def test_weight_change(dut):
 # ordering
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_response_order(dut):
     env = await start(dut, 108)
     rng = env.rng
@@ -499,7 +583,7 @@ async def test_response_order(dut):
         # data writes share one id, so the jitter slows them to about 300 cycles
         # and a long job can hold back its client's records past the usual budget
         jobs = st.spd_jobs(env, rng, allocators[c], rng.integers(1, 17, 30), 0x8000 + 0x100 * c)
-        batches.append(drive(clients[c], jobs, budget=8000))
+        batches.append(drive(clients[c], jobs, budget=stretched(8000)))
 
     async def body():
         env.check(all(await together(*batches)), "batch stalled")
@@ -526,7 +610,7 @@ async def test_response_order(dut):
 # reset
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1000), timeout_unit="us")
 async def test_reset_busy(dut):
     env = await start(dut, 109)
     rng = env.rng
@@ -589,7 +673,7 @@ async def test_reset_busy(dut):
 # job tags
 
 
-@cocotb.test(timeout_time=1500, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
 async def test_job_tags(dut):
     env = await start(dut, 110)
     rng = env.rng
@@ -687,7 +771,7 @@ async def test_job_tags(dut):
 # register access
 
 
-@cocotb.test(timeout_time=1500, timeout_unit="us")
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
 async def test_register_access(dut):
     env = await start(dut, 111)
     rng = env.rng
