@@ -41,7 +41,8 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency \
+	test-top-d2 test-clients-d2 test-solve-d2 test-top-d4
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -84,3 +85,5 @@ test-solve: venv
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/tests/dots.mk

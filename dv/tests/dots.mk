@@ -1,0 +1,39 @@
+# top-level suites on a build with fewer dot units, the count is the stem: make test-top-d2
+
+DOT_COUNTS := 1 2 4
+
+# the top parameter and the count the tests expect
+define at_dots
+$(if $(filter $(1),$(DOT_COUNTS)),,$(error no build with $(1) dot units, only $(DOT_COUNTS)))
+endef
+
+test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: SIM_ARGS += $(call sim_param,NumDotUnits,$*)
+test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: export KC_DOT_UNITS = $*
+
+test-top-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_chol,top_d$*)
+
+test-clients-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_clients,clients_d$*)
+	@grep -h "FIGURE" $(BUILD)/clients_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
+
+test-solve-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_solve,solve_d$*)
+	@grep -h "FIGURE" $(BUILD)/solve_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
+
+# figures only, the targets belong to the full block
+perf-batch-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_perf,perf_d$*)
+	@grep -h "FIGURE" $(BUILD)/perf_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
+
+latency-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_latency,latency_d$*)
+	@grep -h "FIGURE" $(BUILD)/latency_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
+
+perf-batch: perf-batch-d2
+latency: latency-d2
