@@ -576,12 +576,6 @@ class Env:
         self.model.reset()
         self.windows = {}
 
-        # the count the run was built for must be the one in CONFIG
-        config = await self.read_reg(km.REG_CONFIG, label="dot units: ")
-        self.dot_units = (config & km.CONFIG_DOT_MASK) >> km.CONFIG_DOT_SHIFT
-        self.check(self.dot_units == DOT_UNITS,
-                   f"CONFIG reports {self.dot_units} dot units, the run is set for {DOT_UNITS}")
-
     async def reset_in_traffic(self, first_access):
         await FallingEdge(self.dut.clk)
         self.dut.rst_ni.value = 0
@@ -720,6 +714,13 @@ class Env:
         seen = value_of(self.dut.irq)
         expected = self.model.irq_lines()
         self.check(seen == expected, f"{label}irq_o {seen}, expected {expected}")
+
+    async def check_dot_units(self):
+        """CONFIG must report the count that the run was set for."""
+        config = await self.read_reg(km.REG_CONFIG, label="dot units: ")
+        self.dot_units = (config & km.CONFIG_DOT_MASK) >> km.CONFIG_DOT_SHIFT
+        self.check(self.dot_units == DOT_UNITS,
+                   f"CONFIG reports {self.dot_units} dot units, the run is set for {DOT_UNITS}")
 
     async def wait_drained(self, client, budget=None):
         budget = budget or stretched(4000)

@@ -136,6 +136,7 @@ async def test_registers(dut):
         await ClockCycles(dut.clk, 2)
         await read_all(env, f"client {client} cleared: ")
 
+    await env.check_dot_units()
     env.finish()
 
 
@@ -153,6 +154,7 @@ async def test_every_order(dut):
         await run_batch(env, client, [desc])
     await read_all(env, "every order: ")
     env.check_memory("every order")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -179,6 +181,7 @@ async def test_mixed_batch(dut):
     await ClockCycles(dut.clk, 2)
     await read_all(env, "mixed batch cleared: ")
     env.check_memory("mixed batch")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -205,6 +208,7 @@ async def test_order_one(dut):
                       f"order 1 with A_00 {value}: record {record}")
     await read_all(env, "order one: ")
     env.check_memory("order one")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -252,6 +256,7 @@ async def test_diagonal_extremes(dut):
     await run_batch(env, client, descs)
     await read_all(env, "diagonal extremes: ")
     env.check_memory("diagonal extremes")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -308,6 +313,7 @@ async def test_failures(dut):
 
     await read_all(env, "failures: ")
     env.check_memory("failures")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -340,6 +346,7 @@ async def test_disable_in_traffic(dut):
     await client.collect(stretched(3000))
     await read_all(env, "disable in traffic: ")
     env.check_memory("disable in traffic")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -400,6 +407,7 @@ async def test_reset_in_traffic(dut):
     await run_batch(env, client, descs)
     await read_all(env, "after reset: ")
     env.check_memory("after reset")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -491,4 +499,5 @@ async def test_bad_descriptors(dut):
         env.check(record["status"] == km.DONE, f"tag 0x{job.desc.user_tag:04x}: {record}")
     await read_all(env, "bad descriptors: ")
     env.check_memory("bad descriptors")
+    await env.check_dot_units()
     env.finish()

@@ -151,4 +151,5 @@ async def test_idle_client_latency(dut):
         env.check(latency <= limit, f"latency behind order-1 queues {latency} cycles, limit {limit:.0f}")
 
     env.check_memory("latency")
+    await env.check_dot_units()
     env.finish()

@@ -64,4 +64,5 @@ async def test_batch_throughput(dut):
             env.check(cycles <= TARGET, f"{BATCH} order-{ORDER} matrices took {cycles} cycles, target {TARGET}")
 
     env.check_memory("batch")
+    await env.check_dot_units()
     env.finish()

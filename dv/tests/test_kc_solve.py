@@ -106,6 +106,7 @@ async def test_solve_random(dut):
         record = km.decode_record(seen)
         env.check(record["status"] == km.DONE, f"tag 0x{job.desc.user_tag:04x}: {record}")
     env.check_memory("solve random")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -143,6 +144,7 @@ async def test_solve_mixed(dut):
         checked += check_against_float(env, client)[0]
     env.check(checked > 0, "no solve compared with the float solve")
     env.check_memory("solve mixed")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -215,6 +217,7 @@ async def test_solve_failures(dut):
             env.check(record["sat"] == 1, f"saturating solve without SAT: {record}")
             env.cover("solve_sat")
     env.check_memory("solve failures")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -289,4 +292,5 @@ async def test_solve_figures(dut):
     env.check(solve_rate > 0 and solve_rate <= factor_rate * 1.05,
               f"solve rate {solve_rate} against factor rate {factor_rate}")
     env.check_memory("solve figures")
+    await env.check_dot_units()
     env.finish()
