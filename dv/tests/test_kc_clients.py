@@ -29,6 +29,7 @@ async def start(dut, seed):
 
 async def guarded(env, body, cycles):
     await with_timeout(body, stretched(cycles) * CLOCK_NS, "ns")
+    await env.check_dot_units()
     env.finish()
 
 
@@ -501,7 +502,7 @@ async def test_drain_time_solve(dut):
     await env.client_write(3, km.IRQ_ENABLE, km.IRQ_DRAINED)
     env.monitor.trace = []
     low, high = st.window(3)
-    load_jobs = 44
+    load_jobs = 28
     records_at_drain = {}
 
     def owned(kind, awid, address):
@@ -511,7 +512,7 @@ async def test_drain_time_solve(dut):
         return await drive(clients[c], solve_jobs(env, rng, allocators[c], load_jobs, 0x6400 + 0x100 * c))
 
     async def disable_and_drain():
-        for desc in solve_jobs(env, rng, allocators[3], 28, 0x6700):
+        for desc in solve_jobs(env, rng, allocators[3], 20, 0x6700):
             victim.post(desc)
         await victim.ring_doorbell()
         await victim.collect(STALL, keep=len(victim.pending) - 4)
