@@ -568,6 +568,14 @@ Tests
        ``IRQ_ENABLE.DRAINED`` set. The drain time is measured as described
        below and must not exceed 2,048 cycles. The untouched entries are then
        run after a new enable.
+   * - ``test_drain_time_solve``
+     - 112
+     - As ``test_drain_time``, but every job of all four clients is an
+       order-16 solve with four right-hand sides, placed in the last 128
+       bytes of its job slot. Clients 0 to 2 post 28 each and client 3
+       posts 20. Each of clients 0 to 2 must still have at least eight
+       records to write when client 3 drains, so the block was loaded for the
+       whole drain.
    * - ``test_weight_change``
      - 107
      - Four clients with 28 jobs each. Every 300 cycles all four weights are
@@ -650,3 +658,53 @@ its record.
 
 The client under drain always has a request at the memory, so the memory time
 covers almost the whole drain. The total alone is already below the limit.
+
+Reduced dot-unit counts
+-----------------------
+
+The top parameter ``NumDotUnits`` builds the block with 8, 4, 2 or 1 dot
+units. With fewer units a column is issued in several passes, and every
+result must be bit-identical to that of eight units: L, the reciprocals, the
+solutions, ``SAT``, the status and ``FAIL_COL``. Only the time changes. The
+top-level suites therefore run unchanged at a reduced count, against the same
+model and the same expected values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Test module
+     - Build folder
+   * - ``test-top-dN``
+     - ``test_kc_chol``
+     - ``build/top_dN``
+   * - ``test-clients-dN``
+     - ``test_kc_clients``
+     - ``build/clients_dN``
+   * - ``test-solve-dN``
+     - ``test_kc_solve``
+     - ``build/solve_dN``
+   * - ``perf-batch-dN``
+     - ``test_kc_perf``
+     - ``build/perf_dN``
+   * - ``latency-dN``
+     - ``test_kc_latency``
+     - ``build/latency_dN``
+
+N is 1, 2 or 4. The target sets the top parameter of the simulator and
+exports ``KC_DOT_UNITS`` with the same count to the tests, which assume 8
+when it is not set. The register model expects the count in bits 15:8 of
+``CONFIG``, and every test reads ``CONFIG`` after its reset and fails when
+the field differs from ``KC_DOT_UNITS``.
+
+A column takes up to 8/N passes, so every simulation-time limit, ``HEAD``
+stall budget, drain and feeder budget and test watchdog is multiplied by
+8/N. At eight units they keep the values given above. The drain limit of
+2,048 cycles is the specification's and is not scaled.
+
+``make test`` runs ``test-top-d2``, ``test-clients-d2``, ``test-solve-d2``
+and ``test-top-d4``. ``make perf-batch`` and ``make latency`` also run
+``perf-batch-d2`` and ``latency-d2``. These print their ``FIGURE`` lines with
+the count in the name and check no throughput or latency target, because the
+targets belong to the eight-unit block. Every other check of those tests
+applies at every count.
