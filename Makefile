@@ -13,7 +13,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -49,6 +49,10 @@ test-rsqrt:
 test-dot: venv
 	$(call sim_cocotb,$(BUILD)/dot,$(CURDIR)/dv/unit/dot/tb_kc_dot_array.f,kc_dot_array,test_kc_dot_array,$(CURDIR)/dv/unit/dot:$(CURDIR)/dv/model)
 	$(VENV_PY) dv/check_results.py $(BUILD)/dot/results.xml
+
+test-arb: venv
+	$(call sim_cocotb,$(BUILD)/arb,$(CURDIR)/dv/unit/arb/tb_kc_seq_arb.f,tb_kc_seq_arb,test_kc_seq_arb,$(CURDIR)/dv/unit/arb)
+	$(VENV_PY) dv/check_results.py $(BUILD)/arb/results.xml
 
 # top-level cocotb module $(1) in build folder $(2)
 define run_top
