@@ -314,6 +314,27 @@ of row i, read from a one-entry port of the reciprocal store. The result is
 written back as one masked element per right-hand side. After the back steps
 one capture read per right-hand side produces its solution beat.
 
+Issue arbiter
+-------------
+
+``kc_seq_arb`` grants the read port to one requesting slot in the cycle of the
+request, and its grant is valid whenever any slot requests. Every client holds
+a credit count, which is 0 after reset, and the clients with a requesting slot
+and credit left form the pool. When no requesting client has credit left, a new
+round starts in which the pool holds every requesting client and the credit of
+every client is reloaded with its weight, where a weight of 0 counts as 1. The
+client is picked round robin from the pool as the first pool client in
+ascending order after the client of the last weighted grant, and the slot is
+picked among that client's requesting slots as the first one after its last
+weighted slot, with both pointers at 0 after reset. A weighted grant costs its
+client one credit and moves both pointers to the grant. A requesting slot that
+is not granted counts its consecutive waiting cycles up to 16, and the count is
+cleared when the slot stops requesting or is granted. When the slot that
+started waiting first (the lower slot number among slots that started in the
+same cycle) has waited 16 cycles, it is granted ahead of the weights without a
+charge and without moving a pointer. No slot therefore waits more than 16
+cycles plus one cycle for each slot that started waiting before it.
+
 Reset
 -----
 

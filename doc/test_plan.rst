@@ -288,6 +288,9 @@ test can be selected with ``EXTRA_ENV=COCOTB_TEST_FILTER=test_order_one``.
 ``make test-solve`` runs the solve tests into ``build/solve``. READ_ERR,
 WRITE_ERR, halts and several clients are covered by the four-client tests, and
 the solve opcode by the solve tests.
+``make test-arb`` runs the unit testbench of the issue arbiter, which compares
+every grant with a cycle model of "Kaposvar-CHOL architecture", section "Issue
+arbiter".
 
 Measured targets
 ----------------
