@@ -116,7 +116,7 @@ def judge(folder, status, timed_out, early):
     if not logs:
         return "does not build", first_error(make_log)
     # a cocotb run that wrote no results never ran its tests, so it decides nothing
-    if "cocotb" in text and not results:
+    if ("cocotb" in text or "COCOTB_TEST_MODULES" in make_log) and not results:
         return "does not build", "no results file"
     if status != 0:
         evidence = first_error(text)
@@ -226,7 +226,9 @@ def main():
         print(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
         return 2
 
+    # make runs inside each mutant's folder, so relative paths would point elsewhere
     args.build = args.build.resolve()
+    args.venv = args.venv.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
     began = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
