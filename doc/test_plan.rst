@@ -649,6 +649,12 @@ its record.
    * - Drain time, net of memory time
      - 3 cycles
      - 2,048 cycles
+   * - Drain time with order-16 solves, total
+     - 1,369 cycles
+     - none
+   * - Drain time with order-16 solves, net of memory time
+     - 251 cycles
+     - 2,048 cycles
    * - Safety job, dispatch, idle and behind the backlog
      - 117 and 117 cycles
      - none
@@ -660,7 +666,9 @@ its record.
      - 44 together
 
 The client under drain always has a request at the memory, so the memory time
-covers almost the whole drain. The total alone is already below the limit.
+covers almost the whole drain. The total alone is already below the limit. With
+solves the memory time covers less of the drain, because the 2n solve steps
+of a job run in its slot without any request at the memory.
 
 Reduced dot-unit counts
 -----------------------
