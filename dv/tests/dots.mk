@@ -2,11 +2,12 @@
 
 DOT_COUNTS := 1 2 4
 
-# the top parameter and the count the tests expect
+# counts the block can be built with
 define at_dots
 $(if $(filter $(1),$(DOT_COUNTS)),,$(error no build with $(1) dot units, only $(DOT_COUNTS)))
 endef
 
+# the top parameter and the count the tests expect
 test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: SIM_ARGS += $(call sim_param,NumDotUnits,$*)
 test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: export KC_DOT_UNITS = $*
 
