@@ -4,6 +4,7 @@ module kc_fifo #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 4,
     localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned Places = 2 ** PtrW,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -17,14 +18,15 @@ module kc_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  logic [Depth-1:0][Width-1:0] mem_q;
+  logic [ Depth-1:0][Width-1:0] mem_q;
+  logic [Places-1:0][Width-1:0] mem_view;
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountW-1:0] count_q;
   logic push, pop;
 
   assign push_ready_o = (count_q != CountW'(Depth));
   assign pop_valid_o  = (count_q != '0);
-  assign pop_data_o   = mem_q[rd_ptr_q];
+  assign pop_data_o   = mem_view[rd_ptr_q];
   assign count_o      = count_q;
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
@@ -50,6 +52,10 @@ module kc_fifo #(
   always_ff @(posedge clk_i) begin
     if (push) mem_q[wr_ptr_q] <= push_data_i;
   end
+
+  // the pointers wrap at Depth, so the padding past it is never read. it keeps the read
+  // inside the array when Depth is not a power of two
+  assign mem_view = (Places * Width)'(mem_q);
 
   `KC_ASSERT(fifo_count_range_a, count_q <= CountW'(Depth))
   `KC_ASSERT(fifo_pop_data_stable_a, pop_valid_o && !pop_ready_i |=> $stable(pop_data_o))
