@@ -45,6 +45,7 @@ module kc_sched
   localparam int unsigned OrderCountW = $clog2(MaxTagsPerClient + 1);
   localparam logic signed [DeficitW-1:0] DeficitMin = {1'b1, {(DeficitW - 1) {1'b0}}};
   localparam logic [LfracW-1:0] LfracBase = LfracW'(AW - 1);
+  localparam int unsigned TagCodes = 2 ** TagW;
 
   typedef enum logic [1:0] {
     FrameFree,
@@ -62,6 +63,22 @@ module kc_sched
     logic [2:0]         nrhs;
     logic [FracW-1:0]   bfrac;
   } frame_job_t;
+
+  typedef struct packed {
+    logic                early;
+    logic                wr_err;
+    logic                not_pd;
+    kc_status_e          status;
+    logic [RingIdxW-1:0] ring_idx;
+    logic                phase;
+    logic [UserTagW-1:0] user_tag;
+    logic [FracW-1:0]    afrac;
+    logic [FracW-1:0]    bfrac;
+    logic                solve_op;
+    logic [IdxW-1:0]     fail_col;
+    logic                sat;
+    logic [ShiftW-1:0]   shift;
+  } tag_entry_t;
 
   // job tag table
   logic [NumTags-1:0] tag_free_q;
@@ -82,6 +99,11 @@ module kc_sched
   logic [NumTags-1:0][IdxW-1:0] tag_fail_col_q;
   logic [NumTags-1:0] tag_sat_q;
   logic [NumTags-1:0][ShiftW-1:0] tag_shift_q;
+
+  // tag tables as read, padded to every tag code
+  logic [TagCodes-1:0] complete_view;
+  logic [TagCodes-1:0][ClientW-1:0] client_view;
+  tag_entry_t [TagCodes-1:0] entry_view;
 
   // landing frames
   frame_state_e [NumFrames-1:0] frame_state_q;
@@ -373,7 +395,7 @@ module kc_sched
 
   assign rec_accept = rec_valid_q && rec_req_ready_i;
   assign frame_drop_client = frame_job_q[load_done_i.frame].client;
-  assign slot_done_client = tag_client_q[slot_done_i.tag];
+  assign slot_done_client = client_view[slot_done_i.tag];
 
   logic [NumClients-1:0] take;
   logic [NumClients-1:0] give;
@@ -466,6 +488,31 @@ module kc_sched
 
   assign complete = early_q | (slot_seen_q & wr_seen_q);
 
+  // codes from NumTags up are never allocated and read as zero. the padding keeps every
+  // read by a tag inside its table
+  always_comb begin
+    complete_view = '0;
+    client_view   = '0;
+    entry_view    = '0;
+    for (int t = 0; t < NumTags; t++) begin
+      complete_view[t] = complete[t];
+      client_view[t] = tag_client_q[t];
+      entry_view[t].early = early_q[t];
+      entry_view[t].wr_err = wr_err_q[t];
+      entry_view[t].not_pd = not_pd_q[t];
+      entry_view[t].status = tag_status_q[t];
+      entry_view[t].ring_idx = tag_ring_idx_q[t];
+      entry_view[t].phase = tag_phase_q[t];
+      entry_view[t].user_tag = tag_user_q[t];
+      entry_view[t].afrac = tag_afrac_q[t];
+      entry_view[t].bfrac = tag_bfrac_q[t];
+      entry_view[t].solve_op = tag_solve_q[t];
+      entry_view[t].fail_col = tag_fail_col_q[t];
+      entry_view[t].sat = tag_sat_q[t];
+      entry_view[t].shift = tag_shift_q[t];
+    end
+  end
+
   // completion order per client
   logic [NumClients-1:0] order_pop;
   logic [NumClients-1:0] order_valid;
@@ -495,6 +542,7 @@ module kc_sched
   logic record_load;
   logic [ClientW-1:0] record_client;
   logic [TagW-1:0] record_tag;
+  tag_entry_t record_entry;
   kc_status_e record_status;
   logic record_ran;
   kc_rec_req_t record;
@@ -502,7 +550,7 @@ module kc_sched
   always_comb begin
     logic [ClientW-1:0] rotated;
     for (int c = 0; c < NumClients; c++) begin
-      head_ready[c] = order_valid[c] && complete[head_tag[c]];
+      head_ready[c] = order_valid[c] && complete_view[head_tag[c]];
     end
     record_load   = (|head_ready) && (!rec_valid_q || rec_req_ready_i);
 
@@ -514,27 +562,28 @@ module kc_sched
     order_pop = '0;
     order_pop[record_client] = record_load;
     record_tag = head_tag[record_client];
+    record_entry = entry_view[record_tag];
 
     // jobs that never reached a slot report no shift, saturation or failing column
-    record_ran = !early_q[record_tag];
-    if (!record_ran) record_status = tag_status_q[record_tag];
-    else if (wr_err_q[record_tag]) record_status = StWriteErr;
-    else if (not_pd_q[record_tag]) record_status = StNotPd;
+    record_ran = !record_entry.early;
+    if (!record_ran) record_status = record_entry.status;
+    else if (record_entry.wr_err) record_status = StWriteErr;
+    else if (record_entry.not_pd) record_status = StNotPd;
     else record_status = StDone;
 
     record = '0;
     record.client = record_client;
-    record.ring_idx = tag_ring_idx_q[record_tag];
-    record.word0.phase = tag_phase_q[record_tag];
+    record.ring_idx = record_entry.ring_idx;
+    record.word0.phase = record_entry.phase;
     record.word0.status = record_status;
-    record.word0.sat = record_ran && tag_sat_q[record_tag];
-    record.word0.fail_col = (record_status == StNotPd) ? tag_fail_col_q[record_tag] : '0;
-    record.word0.lfrac = record_ran ? LfracBase - LfracW'(tag_shift_q[record_tag]) +
-        LfracW'(tag_afrac_q[record_tag] >> 1) : '0;
-    record.word1.user_tag = tag_user_q[record_tag];
-    record.word1.xfrac = (record_ran && tag_solve_q[record_tag]) ?
-        XfracW'(tag_bfrac_q[record_tag]) + XfracW'({tag_shift_q[record_tag], 1'b0}) -
-        XfracW'(tag_afrac_q[record_tag]) - XfracW'(XfracBias) : '0;
+    record.word0.sat = record_ran && record_entry.sat;
+    record.word0.fail_col = (record_status == StNotPd) ? record_entry.fail_col : '0;
+    record.word0.lfrac = record_ran ? LfracBase - LfracW'(record_entry.shift) +
+        LfracW'(record_entry.afrac >> 1) : '0;
+    record.word1.user_tag = record_entry.user_tag;
+    record.word1.xfrac = (record_ran && record_entry.solve_op) ?
+        XfracW'(record_entry.bfrac) + XfracW'({record_entry.shift, 1'b0}) -
+        XfracW'(record_entry.afrac) - XfracW'(XfracBias) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
