@@ -388,6 +388,10 @@ module kc_sched
     end
   end
 
+  // slot bound again the cycle after its release
+  `KC_COVER(sched_slot_reuse_next_cycle_c, $past(slot_done_valid_i)
+            && bind_go && bind_slot == $past(slot_done_i.slot))
+
   // client counters
   logic rec_accept;
   logic [ClientW-1:0] frame_drop_client;
