@@ -31,10 +31,14 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV_PY) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-# lint
+# lint, and every rtl file as the formatter writes it
 lint:
 	verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(RTL_F) --top-module $(TOP)
 	slang -q -Irtl -F $(RTL_F) --top $(TOP)
+	@command -v verible-verilog-format > /dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
+	@status=0; for file in rtl/*.sv rtl/*.svh; do \
+	  verible-verilog-format --verify $$file || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # structural checks
 elab:
