@@ -1,4 +1,4 @@
-# line and branch coverage of the top-level cocotb modules under verilator
+# line and branch coverage and the RTL cover properties of the top-level cocotb modules under verilator
 
 COV_DIR := $(BUILD)/coverage
 COV_OBJ := $(COV_DIR)/obj
@@ -27,7 +27,7 @@ $(COV_BIN): $(VENV)/.done coverage-force
 	@mkdir -p $(COV_DIR)
 	@libs=$$($(COV_CONFIG) --lib-dir) && \
 	verilator --cc --exe --vpi --prefix Vtop --top-module kc_chol_tb -o kc_chol_tb -Mdir $(COV_OBJ) \
-	  --assert --coverage-line --timescale 1ns/1ps -I$(CURDIR)/rtl \
+	  --assert --coverage-line --coverage-user --timescale 1ns/1ps -I$(CURDIR)/rtl \
 	  --output-split 1000 --output-split-cfuncs 200 \
 	  -LDFLAGS "-Wl,-rpath,$$libs -L$$libs -lcocotbvpi_verilator" \
 	  $(CURDIR)/rtl/kc_lint.vlt $(CURDIR)/dv/coverage/kc_coverage.vlt \

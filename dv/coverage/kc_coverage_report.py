@@ -1,4 +1,4 @@
-"""Line and branch coverage of the RTL from merged Verilator data, and the env cover points."""
+"""Line and branch coverage of the RTL from merged Verilator data, the RTL cover points and the env cover points."""
 
 import argparse
 import os
@@ -20,6 +20,9 @@ PLANNED = (
     + [f"arlen_{n}" for n in range(8)]
     + ["reads_outstanding_16", "writes_outstanding_32", "r_interleaved"]
 )
+
+# cover properties of the RTL that must be hit, by label
+REQUIRED_RTL = ["sched_slot_reuse_next_cycle_c"]
 
 COVER_LINE = re.compile(r"cover points hit: (.*)$")
 
@@ -49,21 +52,32 @@ def expand(ranges):
     return lines
 
 
-def read_points(path):
-    points = []
+def read_records(path, kinds):
+    """The fields and count of every point of rtl/*.sv whose type is one of kinds."""
     for text in Path(path).read_text().splitlines():
         if not text.startswith("C '"):
             continue
         key, count = text[3:].rsplit("' ", 1)
         fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
-        if fields.get("t") not in ("line", "branch"):
+        if fields.get("t") not in kinds:
             continue
         source = Path(os.path.normpath(fields["f"]))
         if source.parent != RTL or source.suffix != ".sv":
             continue
         fields["f"] = source.name
-        points.append(Point(fields, int(count)))
-    return points
+        yield fields, int(count)
+
+
+def read_points(path):
+    return [Point(fields, count) for fields, count in read_records(path, ("line", "branch"))]
+
+
+def read_rtl_covers(path):
+    """Hits of each cover property, summed over its instances."""
+    counts = defaultdict(int)
+    for fields, count in read_records(path, ("user",)):
+        counts[fields["o"]] += count
+    return counts
 
 
 def read_exclusions(path):
@@ -238,6 +252,26 @@ def main():
     if args.missed:
         Path(args.missed).write_text("".join(f"{entry}\n" for entry in missed))
         print(f"{len(missed)} missed lines and branch arms listed in {args.missed}")
+
+    # rtl cover properties
+    rtl_counts = read_rtl_covers(args.data)
+    if not rtl_counts:
+        failures.append("no cover properties in the coverage data, the model needs --coverage-user")
+    print("cover properties of the RTL:")
+    for name in REQUIRED_RTL:
+        if name not in rtl_counts:
+            print(f"  {name:<40}{'absent':>8}")
+            failures.append(f"cover property {name} is not in the coverage data")
+            continue
+        print(f"  {name:<40}{rtl_counts[name]:>8}")
+        if not rtl_counts[name]:
+            failures.append(f"cover property {name} never hit")
+    others = sorted(set(rtl_counts) - set(REQUIRED_RTL))
+    if others:
+        missed_others = [name for name in others if not rtl_counts[name]]
+        print(f"other cover properties: {len(others) - len(missed_others)} of {len(others)} hit")
+        if missed_others:
+            print("  never hit: " + ", ".join(missed_others))
 
     # env cover points
     counts = read_cover_points(args.runs)
