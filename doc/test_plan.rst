@@ -650,10 +650,10 @@ its record.
      - 3 cycles
      - 2,048 cycles
    * - Drain time with order-16 solves, total
-     - 1,369 cycles
+     - 1,358 cycles
      - none
    * - Drain time with order-16 solves, net of memory time
-     - 251 cycles
+     - 263 cycles
      - 2,048 cycles
    * - Safety job, dispatch, idle and behind the backlog
      - 117 and 117 cycles
