@@ -312,7 +312,9 @@ module kc_chol
   );
 
   // sequencer
-  kc_seq u_seq (
+  kc_seq #(
+      .NumDotUnits(NumDotUnits)
+  ) u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
@@ -353,7 +355,9 @@ module kc_chol
   );
 
   // dot-product array
-  kc_dot_array u_dot_array (
+  kc_dot_array #(
+      .NumDotUnits(NumDotUnits)
+  ) u_dot_array (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .issue_valid_i    (issue_valid),

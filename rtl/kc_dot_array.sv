@@ -2,7 +2,9 @@
 
 module kc_dot_array
   import kc_pkg::*;
-(
+#(
+    parameter int unsigned NumDotUnits = NumDot
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          issue_valid_i,
@@ -27,8 +29,10 @@ module kc_dot_array
   localparam int unsigned IssueStages = 4;
   localparam int unsigned ScaleStages = 3;
   localparam int unsigned PartStages = 3;
-  localparam int unsigned RowGroups = 4;
-  localparam int unsigned GroupRows = MaxOrder / RowGroups;
+  localparam int unsigned NumPasses = NumBanks / NumDotUnits;
+  localparam int unsigned PassSelW = (NumPasses > 1) ? $clog2(NumPasses) : 1;
+  localparam int unsigned GroupRows = (NumDotUnits < 4) ? NumDotUnits : 4;
+  localparam int unsigned RowGroups = MaxOrder / GroupRows;
   localparam int unsigned GroupW = GroupRows * AccW;
   localparam int unsigned AlignTop = 38;
   localparam int unsigned AlignW = AW + AlignTop;
@@ -60,6 +64,10 @@ module kc_dot_array
     return sat_acc(wide);
   endfunction
 
+  if (NumDotUnits != 1 && NumDotUnits != 2 && NumDotUnits != 4 && NumDotUnits != 8) begin : g_bad_count
+    $fatal(1, "kc_dot_array: NumDotUnits must be 1, 2, 4 or 8, not %0d", NumDotUnits);
+  end
+
   // issue operands
   logic [IdxW-1:0] issue_col;
   logic [IdxW-1:0] issue_next;
@@ -67,8 +75,11 @@ module kc_dot_array
   logic [MaxOrder-1:0] lane_used;
   logic [MaxOrder-1:0][ElemW-1:0] pivot_row;
   logic [MaxOrder-1:0][ElemW-1:0] next_row;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] unit_row;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] unit_bcast;
+  logic [PassSelW-1:0] issue_pass;
+  logic [NumDotUnits-1:0][IdxW-1:0] unit_bank;
+  logic [NumDotUnits-1:0][Halves-1:0][MaxOrder-1:0][ElemW-1:0] bank_row;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] unit_row;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] unit_bcast;
   logic [MaxOrder-1:0][AW-1:0] raw_a;
 
   assign issue_col  = issue_i.col;
@@ -76,6 +87,7 @@ module kc_dot_array
   assign issue_dual = issue_col >= IdxW'(HalfLanes);
   assign pivot_row  = rows_i[issue_col];
   assign next_row   = rows_i[issue_next];
+  assign issue_pass = PassSelW'(issue_i.pass);
 
   always_comb begin
     for (int lane = 0; lane < MaxOrder; lane++) begin
@@ -83,24 +95,46 @@ module kc_dot_array
     end
   end
 
+  // banks of the pass, unit k serves bank pass * NumDotUnits + k. the select is the registered
+  // pass field, so the read data sees one more mux level and no decode.
+  for (genvar unit = 0; unit < NumDotUnits; unit++) begin : g_route
+    assign unit_bank[unit] = (NumPasses == 1) ? IdxW'(unit) :
+        IdxW'(issue_pass) * IdxW'(NumDotUnits) + IdxW'(unit);
+
+    for (genvar half = 0; half < Halves; half++) begin : g_half
+      if (NumPasses == 1) begin : g_fixed
+        assign bank_row[unit][half] = rows_i[unit+half*HalfLanes];
+      end else begin : g_select
+        logic [NumPasses-1:0][MaxOrder-1:0][ElemW-1:0] choice;
+
+        for (genvar pass = 0; pass < NumPasses; pass++) begin : g_pass
+          assign choice[pass] = rows_i[pass*NumDotUnits+unit+half*HalfLanes];
+        end
+        assign bank_row[unit][half] = choice[issue_pass];
+      end
+    end
+  end
+
   // the half that holds pivot row j squares row j+1 for the partial pivot instead of its
   // own residual, which nothing reads. unused lanes clear both operands to keep stale X out.
-  for (genvar unit = 0; unit < NumDot; unit++) begin : g_unit_ops
+  for (genvar unit = 0; unit < NumDotUnits; unit++) begin : g_unit_ops
     for (genvar half = 0; half < Halves; half++) begin : g_half
       for (genvar lane = 0; lane < HalfLanes; lane++) begin : g_lane
         localparam int unsigned Lane = half * HalfLanes + lane;
-        localparam int unsigned SplitRow = unit + half * HalfLanes;
-        localparam int unsigned DualRow = unit + HalfLanes;
 
         logic used;
         logic pivot;
+        logic [IdxW-1:0] split_row;
+        logic [IdxW-1:0] dual_row;
         logic [ElemW-1:0] own_elem;
         logic [ElemW-1:0] bcast_elem;
         logic [ElemW-1:0] next_elem;
 
+        assign split_row = unit_bank[unit] + IdxW'(half * HalfLanes);
+        assign dual_row = unit_bank[unit] + IdxW'(HalfLanes);
         assign used = issue_dual ? lane_used[Lane] : lane_used[lane];
-        assign pivot = issue_col == IdxW'(issue_dual ? DualRow : SplitRow);
-        assign own_elem = issue_dual ? rows_i[DualRow][Lane] : rows_i[SplitRow][lane];
+        assign pivot = issue_col == (issue_dual ? dual_row : split_row);
+        assign own_elem = issue_dual ? bank_row[unit][1][Lane] : bank_row[unit][half][lane];
         assign bcast_elem = issue_dual ? pivot_row[Lane] : pivot_row[lane];
         assign next_elem = issue_dual ? next_row[Lane] : next_row[lane];
         assign unit_row[unit][Lane] = !used ? '0 : pivot ? next_elem : own_elem;
@@ -114,10 +148,10 @@ module kc_dot_array
   logic issue_back;
   logic [MaxRhs-1:0][MaxOrder-1:0][ElemW-1:0] rhs_vector;
   logic [MaxRhs-1:0][ElemW-1:0] rhs_value;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] solve_row;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] solve_bcast;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] dot_row;
-  logic [NumDot-1:0][MaxOrder-1:0][ElemW-1:0] dot_bcast;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] solve_row;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] solve_bcast;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] dot_row;
+  logic [NumDotUnits-1:0][MaxOrder-1:0][ElemW-1:0] dot_bcast;
 
   assign issue_solve = issue_i.step != StepFactor;
   assign issue_back  = issue_i.step == StepBack;
@@ -129,14 +163,15 @@ module kc_dot_array
       end
       rhs_value[rhs] = rhs_vector[rhs][issue_col];
     end
-    for (int unit = 0; unit < NumDot; unit++) begin
+    for (int unit = 0; unit < NumDotUnits; unit++) begin
       for (int lane = 0; lane < MaxOrder; lane++) begin
         logic used;
-        used = (unit < MaxRhs) && (NrhsW'(unit) < issue_i.nrhs) &&
+        used = (unit_bank[unit] < IdxW'(MaxRhs)) && (NrhsW'(unit_bank[unit]) < issue_i.nrhs) &&
             (issue_back ? (IdxW'(lane) > issue_col) && (OrderW'(lane) < issue_i.order) :
                           IdxW'(lane) < issue_col);
         solve_row[unit][lane] = !used ? '0 : issue_back ? rows_i[lane][issue_col] : pivot_row[lane];
-        solve_bcast[unit][lane] = !used ? '0 : rhs_vector[unit%MaxRhs][lane];
+        solve_bcast[unit][lane] = !used ? '0 :
+            rhs_vector[unit_bank[unit][$clog2(MaxRhs)-1:0]][lane];
       end
     end
   end
@@ -151,11 +186,11 @@ module kc_dot_array
   end
 
   // dot units
-  logic [NumDot-1:0] unit_valid;
-  logic signed [SumW-1:0] unit_sum_lo[NumDot];
-  logic signed [SumW-1:0] unit_sum_hi[NumDot];
+  logic [NumDotUnits-1:0] unit_valid;
+  logic signed [SumW-1:0] unit_sum_lo[NumDotUnits];
+  logic signed [SumW-1:0] unit_sum_hi[NumDotUnits];
 
-  for (genvar unit = 0; unit < NumDot; unit++) begin : g_unit
+  for (genvar unit = 0; unit < NumDotUnits; unit++) begin : g_unit
     kc_dot_unit #(
         .NumLanes(MaxOrder)
     ) u_dot_unit (
@@ -217,35 +252,46 @@ module kc_dot_array
     end
   end
 
-  // residuals
+  // residuals, bank b of every pass comes from unit b mod NumDotUnits
   logic signed [SumW-1:0] row_sum[MaxOrder];
   logic [MaxOrder-1:0][AccW-1:0] residual;
 
   always_comb begin
-    for (int unit = 0; unit < NumDot; unit++) begin
-      row_sum[unit] = unit_sum_lo[unit];
-      row_sum[unit+HalfLanes] = unit_sum_hi[unit];
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      row_sum[bank] = unit_sum_lo[bank%NumDotUnits];
+      row_sum[bank+HalfLanes] = unit_sum_hi[bank%NumDotUnits];
     end
     for (int row = 0; row < MaxOrder; row++) begin
       residual[row] = sat_acc(AlignW'(align_q[row]) - AlignW'(row_sum[row]));
     end
   end
 
-  assign res_ready_valid_o = issue_valid_q[IssueStages-1];
-  assign res_ready_o.slot  = issue_q[IssueStages-1].slot;
-  assign res_ready_o.col   = issue_q[IssueStages-1].col;
+  // only the last pass of a column lets the scale go
+  logic res_last;
 
-  // residual buffer, one entry per slot split by row group
+  assign res_last = (NumPasses == 1) || issue_q[IssueStages-1].last;
+  assign res_ready_valid_o = issue_valid_q[IssueStages-1] && res_last;
+  assign res_ready_o.slot = issue_q[IssueStages-1].slot;
+  assign res_ready_o.col = issue_q[IssueStages-1].col;
+
+  // residual buffer, one entry per slot split by row group. a pass writes only the groups of
+  // its own banks, so the groups of earlier passes of the column are kept.
   logic [MaxOrder-1:0][AccW-1:0] res_rd;
+  logic [RowGroups-1:0] group_write;
 
   for (genvar group = 0; group < RowGroups; group++) begin : g_resbuf
+    localparam int unsigned GroupPass = ((group * GroupRows) % NumBanks) / NumDotUnits;
+
+    assign group_write[group] = issue_valid_q[IssueStages-1] && ((NumPasses == 1) ||
+        (PassSelW'(issue_q[IssueStages-1].pass) == PassSelW'(GroupPass)));
+
     kc_dot_resbuf #(
         .Depth(NumSlots),
         .Width(GroupW)
     ) u_resbuf (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .wr_valid_i(issue_valid_q[IssueStages-1]),
+        .wr_valid_i(group_write[group]),
         .wr_addr_i (issue_q[IssueStages-1].slot),
         .wr_data_i (residual[group*GroupRows+:GroupRows]),
         .rd_valid_i(scale_valid_i),
@@ -496,7 +542,7 @@ module kc_dot_array
   `KC_ASSERT_KNOWN(out_valid_known_a, out_valid_q)
   `KC_ASSERT_KNOWN(square_valid_known_a, square_valid_q)
   `KC_ASSERT_KNOWN(pivot_valid_known_a, pivot_valid_q)
-  `KC_ASSERT(unit_aligned_a, unit_valid == {NumDot{issue_valid_q[IssueStages-1]}})
+  `KC_ASSERT(unit_aligned_a, unit_valid == {NumDotUnits{issue_valid_q[IssueStages-1]}})
   `KC_ASSERT(col_done_with_res_wr_a, res_wr_valid_o == col_done_valid_o)
   `KC_ASSERT(col_done_known_a, col_done_valid_o |-> !$isunknown(col_done_o))
   `KC_ASSERT(pivot_known_a, pivot_valid_o |-> !$isunknown(pivot_o))
@@ -517,7 +563,7 @@ module kc_dot_array
       entry_col_q <= '0;
     end else begin
       if (scale_valid_i) entry_pending_q[scale_i.slot] <= 1'b0;
-      if (issue_valid_q[IssueStages-1]) begin
+      if (issue_valid_q[IssueStages-1] && res_last) begin
         entry_pending_q[entry_slot] <= 1'b1;
         entry_col_q[entry_slot] <= entry_col;
       end
@@ -542,6 +588,7 @@ module kc_dot_array
   `KC_ASSERT(issue_nrhs_a,
              issue_valid_i && issue_solve |-> issue_i.nrhs != '0 && issue_i.nrhs <= NrhsW'(MaxRhs))
   `KC_ASSERT(issue_step_a, issue_valid_i |-> issue_i.step != kc_step_e'(2'd3))
+  `KC_ASSERT(issue_pass_range_a, issue_valid_i |-> 32'(issue_i.pass) < NumPasses)
   `KC_ASSERT(solve_no_pivot_a, out_valid_q && out_solve_q |-> !out_pivot_due_q)
   `KC_COVER(issue_forward_c, issue_valid_i && issue_i.step == StepForward)
   `KC_COVER(issue_back_c, issue_valid_i && issue_i.step == StepBack)

@@ -2,7 +2,9 @@
 
 module kc_seq
   import kc_pkg::*;
-(
+#(
+    parameter int unsigned NumDotUnits = NumDot
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  kc_client_cfg_t [NumClients-1:0] cfg_i,
@@ -59,6 +61,7 @@ module kc_seq
   localparam int unsigned RecipHalf = MaxOrder / 2;
   localparam int unsigned ByteOffW = $clog2(BeatBytes);
   localparam int unsigned RowCounts = 1 << OrderW;
+  localparam int unsigned NumPasses = NumBanks / NumDotUnits;
 
   typedef enum logic [3:0] {
     PhIdle,
@@ -90,6 +93,29 @@ module kc_seq
 
   localparam logic [RowCounts-1:0][IdxW-1:0] FullLines = line_counts(1'b0);
   localparam logic [RowCounts-1:0][IdxW-1:0] AllLines = line_counts(1'b1);
+
+  if (NumDotUnits != 1 && NumDotUnits != 2 && NumDotUnits != 4 && NumDotUnits != 8) begin : g_bad_count
+    $fatal(1, "kc_seq: NumDotUnits must be 1, 2, 4 or 8, not %0d", NumDotUnits);
+  end
+
+  // bank groups that hold rows col to order - 1, row r sits in bank r mod 8
+  function automatic logic [NumPasses-1:0] factor_passes(input logic [IdxW-1:0] col,
+                                                         input logic [OrderW-1:0] order);
+    factor_passes = '0;
+    for (int row = 0; row < MaxOrder; row++) begin
+      if ((IdxW'(row) >= col) && (OrderW'(row) < order)) begin
+        factor_passes[(row%NumBanks)/NumDotUnits] = 1'b1;
+      end
+    end
+  endfunction
+
+  // right-hand side k is summed in bank k
+  function automatic logic [NumPasses-1:0] solve_passes(input logic [NrhsW-1:0] nrhs);
+    solve_passes = '0;
+    for (int rhs = 0; rhs < MaxRhs; rhs++) begin
+      if (NrhsW'(rhs) < nrhs) solve_passes[rhs/NumDotUnits] = 1'b1;
+    end
+  endfunction
 
   function automatic logic [AccW-1:0] sat_acc(input logic [WideW-1:0] value);
     if (value[WideW-1:AccW-1] == '0 || value[WideW-1:AccW-1] == '1) return value[AccW-1:0];
@@ -364,6 +390,54 @@ module kc_seq
   logic op_grant;
   logic [SlotW-1:0] op_slot;
 
+  // issue passes, the lowest group still to do goes next
+  logic [NumSlots-1:0][PassW-1:0] pass_next;
+  logic [NumSlots-1:0] pass_last;
+  logic [NumSlots-1:0] pass_first;
+
+  if (NumPasses == 1) begin : g_one_pass
+    assign pass_next  = '0;
+    assign pass_last  = '1;
+    assign pass_first = '1;
+  end else begin : g_passes
+    logic [NumSlots-1:0][NumPasses-1:0] passes_done_q, passes_done_d;
+    logic [NumSlots-1:0][NumPasses-1:0] passes_left;
+
+    always_comb begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        logic [NumPasses-1:0] lowest;
+        passes_left[slot] = (phase_q[slot] == PhSolve) ? solve_passes(nrhs_q[slot]) :
+            factor_passes(next_col_q[slot], order_q[slot]);
+        passes_left[slot] = passes_left[slot] & ~passes_done_q[slot];
+        lowest = passes_left[slot] & (~passes_left[slot] + NumPasses'(1));
+        pass_next[slot] = '0;
+        for (int pass = 0; pass < NumPasses; pass++) begin
+          if (lowest[pass]) pass_next[slot] |= PassW'(pass);
+        end
+        pass_last[slot]  = (passes_left[slot] & ~lowest) == '0;
+        pass_first[slot] = passes_done_q[slot] == '0;
+      end
+    end
+
+    // the last pass clears the record for the next column or step
+    always_comb begin
+      passes_done_d = passes_done_q;
+      if (op_grant && (issue_ok[op_slot] || step_ok[op_slot])) begin
+        passes_done_d[op_slot] = pass_last[op_slot] ? '0 :
+            passes_done_q[op_slot] | (NumPasses'(1) << pass_next[op_slot]);
+      end
+      if (start_fire) passes_done_d[slot_start_i.slot] = '0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) passes_done_q <= '0;
+      else passes_done_q <= passes_done_d;
+    end
+
+    `KC_ASSERT(seq_passes_left_a,
+               op_grant && (issue_ok[op_slot] || step_ok[op_slot]) |-> passes_left[op_slot] != '0)
+  end
+
   kc_seq_arb u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -414,6 +488,8 @@ module kc_seq
       .op_step_i       (!step_ok[op_slot] ? StepFactor : back_q[op_slot] ? StepBack : StepForward),
       .op_solution_i   (solution_ok[op_slot]),
       .op_col_i        (step_ok[op_slot] ? step_q[op_slot] : next_col_q[op_slot]),
+      .op_pass_i       (pass_next[op_slot]),
+      .op_last_i       (pass_last[op_slot]),
       .op_index_i      (op_index[op_slot]),
       .op_rows_i       (op_rows[op_slot]),
       .op_beats_i      (op_beats[op_slot]),
@@ -515,10 +591,12 @@ module kc_seq
         lines_d[op_slot] = lines_q[op_slot] + IdxW'(op_beats[op_slot]);
       end
       if (issue_ok[op_slot]) begin
-        next_col_d[op_slot] = next_col_q[op_slot] + IdxW'(1);
-        pivot_ok_d[op_slot] = 1'b0;
+        if (pass_last[op_slot]) begin
+          next_col_d[op_slot] = next_col_q[op_slot] + IdxW'(1);
+          pivot_ok_d[op_slot] = 1'b0;
+        end
       end else if (step_ok[op_slot]) begin
-        step_wait_d[op_slot] = 1'b1;
+        if (pass_last[op_slot]) step_wait_d[op_slot] = 1'b1;
       end else if (solution_ok[op_slot]) begin
         step_d[op_slot] = step_q[op_slot] + IdxW'(1);
         if (NrhsW'(step_q[op_slot]) + NrhsW'(1) == nrhs_q[op_slot]) phase_d[op_slot] = PhEnd;
@@ -632,9 +710,27 @@ module kc_seq
   logic [NumSlots-1:0] chk_step_out_q;
   logic [NumSlots-1:0] chk_step_res_q;
   logic chk_issue_factor, chk_scale_factor;
+  col_mask_t chk_rows_q[NumSlots];
+  logic [NumSlots-1:0][PassW-1:0] chk_pass_q;
+  logic [NumSlots-1:0][IdxW-1:0] chk_pass_col_q;
+  logic [NumSlots-1:0] chk_pass_factor_q;
+  col_mask_t chk_need_rows, chk_pass_rows;
 
   assign chk_issue_factor = issue_valid_o && (issue_o.step == StepFactor);
   assign chk_scale_factor = scale_valid_o && (scale_o.step == StepFactor);
+
+  // rows that an issue needs, and those that its pass carries, from the bank of each row
+  always_comb begin
+    for (int row = 0; row < MaxOrder; row++) begin
+      if (issue_o.step == StepFactor) begin
+        chk_need_rows[row] = (IdxW'(row) >= issue_o.col) && (OrderW'(row) < issue_o.order);
+      end else begin
+        chk_need_rows[row] = (row >= RecipHalf) && (NrhsW'(row - RecipHalf) < issue_o.nrhs);
+      end
+      chk_pass_rows[row] = chk_need_rows[row] &&
+          (((row % NumBanks) / NumDotUnits) == int'(issue_o.pass));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -645,13 +741,17 @@ module kc_seq
         chk_scaled_q[slot]  <= '0;
         chk_written_q[slot] <= '0;
         chk_pivot_q[slot]   <= '0;
+        chk_rows_q[slot]    <= '0;
       end
+      chk_pass_q <= '0;
+      chk_pass_col_q <= '0;
+      chk_pass_factor_q <= '0;
       chk_root_out_q <= '0;
       chk_root_col_q <= '0;
       chk_step_out_q <= '0;
       chk_step_res_q <= '0;
     end else begin
-      if (issue_valid_o && !chk_issue_factor) chk_step_out_q[issue_o.slot] <= 1'b1;
+      if (issue_valid_o && !chk_issue_factor && issue_o.last) chk_step_out_q[issue_o.slot] <= 1'b1;
       if (col_done_valid_i && phase_q[col_done_i.slot] == PhSolve) begin
         chk_step_out_q[col_done_i.slot] <= 1'b0;
       end
@@ -663,7 +763,13 @@ module kc_seq
         chk_passed_q[root_req_o.slot][root_req_o.col] <= 1'b1;
         chk_root_out_q[root_req_o.slot] <= 1'b1;
       end
-      if (chk_issue_factor) chk_issued_q[issue_o.slot][issue_o.col] <= 1'b1;
+      if (chk_issue_factor && issue_o.last) chk_issued_q[issue_o.slot][issue_o.col] <= 1'b1;
+      if (issue_valid_o) begin
+        chk_rows_q[issue_o.slot] <= issue_o.last ? '0 : chk_rows_q[issue_o.slot] | chk_pass_rows;
+        chk_pass_q[issue_o.slot] <= issue_o.pass;
+        chk_pass_col_q[issue_o.slot] <= issue_o.col;
+        chk_pass_factor_q[issue_o.slot] <= chk_issue_factor;
+      end
       if (res_ready_valid_i && phase_q[res_ready_i.slot] == PhRun) begin
         chk_res_q[res_ready_i.slot][res_ready_i.col] <= 1'b1;
       end
@@ -683,6 +789,7 @@ module kc_seq
         chk_scaled_q[slot_start_i.slot]   <= '0;
         chk_written_q[slot_start_i.slot]  <= '0;
         chk_pivot_q[slot_start_i.slot]    <= '0;
+        chk_rows_q[slot_start_i.slot]     <= '0;
         chk_root_out_q[slot_start_i.slot] <= 1'b0;
       end
     end
@@ -698,7 +805,7 @@ module kc_seq
       chk_quiet[slot] = ((chk_issued_q[slot] & ~chk_written_q[slot]) == '0) &&
           ((chk_scaled_q[slot] & ~chk_written_q[slot]) == '0) &&
           (((chk_scaled_q[slot] << 1) & below(order_q[slot]) & ~chk_pivot_q[slot]) == '0) &&
-          !chk_root_out_q[slot] && !chk_step_out_q[slot];
+          !chk_root_out_q[slot] && !chk_step_out_q[slot] && (chk_rows_q[slot] == '0);
     end
   end
 
@@ -734,7 +841,19 @@ module kc_seq
       end_valid |-> lines_q[end_slot] == AllLines[not_pd_q[end_slot]?OrderW'(fail_col_q[end_slot]) : order_q[end_slot]])
   `KC_ASSERT(
       seq_lines_in_order_a,
-      op_grant && issue_ok[op_slot] |-> lines_q[op_slot] == FullLines[next_col_q[op_slot]-IdxW'(next_col_q[op_slot]!='0)])
+      op_grant && issue_ok[op_slot] && pass_first[op_slot] |-> lines_q[op_slot] == FullLines[next_col_q[op_slot]-IdxW'(next_col_q[op_slot]!='0)])
+  `KC_ASSERT(seq_pass_lines_once_a,
+             op_grant && issue_ok[op_slot] && !pass_first[op_slot] |-> op_beats[op_slot] == '0)
+  `KC_ASSERT(seq_pass_cols_written_a, chk_issue_factor |-> (chk_written_q[issue_o.slot] & below(
+                                      OrderW'(issue_o.col))) == below(OrderW'(issue_o.col)))
+  `KC_ASSERT(seq_pass_useful_a, issue_valid_o |-> chk_pass_rows != '0)
+  `KC_ASSERT(seq_pass_once_a, issue_valid_o |-> (chk_pass_rows & chk_rows_q[issue_o.slot]) == '0)
+  `KC_ASSERT(
+      seq_pass_cover_a,
+      issue_valid_o && issue_o.last |-> (chk_rows_q[issue_o.slot] | chk_pass_rows) == chk_need_rows)
+  `KC_ASSERT(
+      seq_pass_same_step_a,
+      issue_valid_o && chk_rows_q[issue_o.slot] != '0 |-> issue_o.col == chk_pass_col_q[issue_o.slot] && chk_issue_factor == chk_pass_factor_q[issue_o.slot] && issue_o.pass > chk_pass_q[issue_o.slot])
   `KC_ASSERT(seq_done_phase_a, slot_done_valid_o |-> phase_q[slot_done_o.slot] == PhIdle)
   `KC_ASSERT(seq_start_free_a, start_fire |-> phase_q[slot_start_i.slot] == PhIdle)
   `KC_ASSERT(seq_root_no_overlap_a, root_req_valid_o |-> !chk_root_out_q[root_req_o.slot])

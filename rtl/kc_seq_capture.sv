@@ -15,6 +15,9 @@ module kc_seq_capture
     input  kc_step_e                                 op_step_i,
     input  logic                                     op_solution_i,
     input  logic          [    IdxW-1:0]             op_col_i,
+    // bank group of an issue pass, and the last pass of its column or step
+    input  logic          [   PassW-1:0]             op_pass_i,
+    input  logic                                     op_last_i,
     // first line of L, or the right-hand side of a solution
     input  logic          [    IdxW-1:0]             op_index_i,
     // rows of L that are final
@@ -80,6 +83,8 @@ module kc_seq_capture
     kc_step_e op_step;
     logic op_solution;
     logic [IdxW-1:0] op_col;
+    logic [PassW-1:0] op_pass;
+    logic op_last;
     logic [IdxW-1:0] op_index;
     logic [OrderW-1:0] op_rows;
     logic [1:0] op_beats;
@@ -161,6 +166,8 @@ module kc_seq_capture
     read_q.op_step <= op_step_i;
     read_q.op_solution <= op_solution_i;
     read_q.op_col <= op_col_i;
+    read_q.op_pass <= op_pass_i;
+    read_q.op_last <= op_last_i;
     read_q.op_index <= op_index_i;
     read_q.op_rows <= op_rows_i;
     read_q.op_beats <= op_beats_i;
@@ -174,8 +181,8 @@ module kc_seq_capture
     data_q.tail_slot <= read_q.tail_slot;
     data_q.tail_kind <= read_q.tail_kind;
     push_q <= data_q;
-    issue_q.pass <= '0;
-    issue_q.last <= 1'b1;
+    issue_q.pass <= read_q.op_pass;
+    issue_q.last <= read_q.op_last;
     issue_q.step <= read_q.op_step;
     issue_q.nrhs <= slot_nrhs_i[read_q.op_slot];
     issue_q.slot <= read_q.op_slot;

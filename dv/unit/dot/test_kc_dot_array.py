@@ -1,4 +1,5 @@
 import math
+import os
 import random
 from collections import Counter, deque
 
@@ -10,6 +11,8 @@ from cocotb.types import LogicArray
 
 N = 16
 SLOTS = 16
+BANKS = 8
+ISSUE_W = 26
 ELEM_W = 20
 A_W = 16
 ACC_W = 48
@@ -81,6 +84,11 @@ def diag_element(root, half_exp, cov):
     if full > limit:
         cov["diag_sat"] += 1
     return min(full, limit), full > limit
+
+
+def passes_of(col, order, units):
+    """Bank groups of the issue passes of a column: row r sits in bank r mod 8."""
+    return sorted({(r % BANKS) // units for r in range(col, order)})
 
 
 def residual_entry(rows, col, order, shift, cov):
@@ -323,6 +331,7 @@ class Job:
         self.issue_at = None
         self.scale_at = None
         self.entry = None
+        self.passes = []
         self.pivots = {}
         self.outstanding = 0
         self.done = False
@@ -361,6 +370,8 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.units = dot_units(dut)
+        self.open_passes = set()
         self.cycle = 0
         self.cov = Counter()
         self.errors = []
@@ -487,15 +498,31 @@ class Bench:
     # stimulus
 
     def issue(self, job):
+        """One issue pass; the slot contents stay the same over the passes of a column."""
         rng = self.rng
-        if job.fresh:
-            job.rows = job.fresh(rng, job.col, job.order)
-        job.entry = residual_entry(job.rows, job.col, job.order, job.shift, self.cov)
-        job.issue_at = None
-        job.outstanding += 1
-        self.expect_ready.append((job, job.slot, job.col, self.cycle))
+        if not job.passes:
+            if job.fresh:
+                job.rows = job.fresh(rng, job.col, job.order)
+            job.entry = residual_entry(job.rows, job.col, job.order, job.shift, self.cov)
+            job.passes = passes_of(job.col, job.order, self.units)
+            if len(job.passes) > 1:
+                self.cov["multi_pass"] += 1
+        if self.open_passes - {id(job)}:
+            self.cov["pass_interleaved"] += 1
+        group = job.passes.pop(0)
+        last = not job.passes
+        if last:
+            self.open_passes.discard(id(job))
+            job.issue_at = None
+            job.outstanding += 1
+            self.expect_ready.append((job, job.slot, job.col, self.cycle))
+        else:
+            self.open_passes.add(id(job))
+            job.issue_at = self.cycle + 1 + (rng.random() < 0.3) * rng.randint(1, 4)
         self.dut.issue_valid_i.value = 1
-        self.dut.issue_i.value = pack([(4, job.slot), (4, job.col), (5, job.order), (4, job.shift)])
+        self.dut.issue_i.value = pack(
+            [(3, group), (1, last), (2, 0), (3, 0), (4, job.slot), (4, job.col), (5, job.order), (4, job.shift)]
+        )
         self.drive_rows(job.rows, job.order)
 
     def drive_rows(self, rows, order):
@@ -558,7 +585,7 @@ class Bench:
             # idle inputs carry junk so only the valid bits may matter
             dut.issue_valid_i.value = 0
             dut.scale_valid_i.value = 0
-            dut.issue_i.value = rng.getrandbits(17)
+            dut.issue_i.value = rng.getrandbits(ISSUE_W)
             dut.scale_i.value = rng.getrandbits(55)
             if rng.random() < 0.2:
                 dut.rows_i.value = pack_rows(junk_rows(rng))
@@ -600,6 +627,21 @@ class Bench:
         assert not missing, f"not reached: {missing}"
 
 
+def dot_units(dut):
+    """Dot units built: the top parameter, or NUM_DOT_UNITS where the simulator hides it."""
+    try:
+        units = int(dut.NumDotUnits.value)
+    except AttributeError:
+        units = int(os.environ.get("NUM_DOT_UNITS", "8"))
+    assert units in (1, 2, 4, 8), f"no build has {units} dot units"
+    dut._log.info(f"{units} dot units")
+    return units
+
+
+def pass_needs(bench):
+    return ["multi_pass", "pass_interleaved"] if bench.units < BANKS else []
+
+
 def all_orders(rng, count):
     orders = list(range(1, N + 1)) * (count // N + 1)
     rng.shuffle(orders)
@@ -627,7 +669,7 @@ async def test_columns_all_orders(dut):
         jobs.append(Job(order, rng.randint(1, 8), load_matrix(rng, matrix, order), RandomRoots(rng)))
     await bench.run(jobs)
     needs = ["split", "dual", "column_sat", "column_clean", "issue_back_to_back", "issue_with_scale"]
-    bench.finish(needs + [f"order{n}" for n in range(1, N + 1)])
+    bench.finish(needs + pass_needs(bench) + [f"order{n}" for n in range(1, N + 1)])
 
 
 @cocotb.test()
@@ -725,4 +767,4 @@ async def test_unknown_stale_elements(dut):
         matrix = random_matrix(rng, order)
         jobs.append(Job(order, rng.randint(1, 8), load_matrix(rng, matrix, order), RandomRoots(rng)))
     await bench.run(jobs, issue_rate=0.7, scale_rate=0.7)
-    bench.finish(["split", "dual", "unknown_driven"])
+    bench.finish(["split", "dual", "unknown_driven"] + pass_needs(bench))
