@@ -243,12 +243,55 @@ holds 16 entries of 24 bits per slot in two arrays.
 Compute pipeline
 ----------------
 
-For columns below 8 each dot unit works as two 8-lane halves on rows b and
-b+8. From column 8 on, each unit computes one 16-lane dot for row b+8. The
-unit whose bank holds the pivot row computes the next row's partial pivot
-instead, from a second broadcast bus. A column therefore takes exactly one
-issue. Products are 20x20 bits, sums are exact, and the aligned element of A
-is subtracted in a saturating 48-bit step.
+For columns below 8 the dot unit of bank b works as two 8-lane halves on
+rows b and b+8. From column 8 on, it computes one 16-lane dot for row b+8.
+The unit whose bank holds the pivot row computes the next row's partial pivot
+instead, from a second broadcast bus. Products are 20x20 bits, sums are
+exact, and the aligned element of A is subtracted in a saturating 48-bit
+step.
+
+The number of dot units D is the top-level parameter ``NumDotUnits``, which
+can be 8, 4, 2 or 1. Every other resource and every number format is the
+same in all builds. With D units the eight banks are served in passes, and
+pass g connects unit k to bank ``gD + k``. Column j needs the banks of rows j
+to n-1, where bank ``j mod 8`` carries the partial pivot of row j+1. The
+sequencer issues one pass for each group of D banks that holds a needed row,
+in ascending group order, and skips the other groups. Every pass is one grant
+of the issue arbiter and one read of the slot, and passes of different slots
+can be interleaved. A pass writes only the residual rows of its own banks
+into the residual buffer. ``res_ready`` is sent with the last pass of the
+column alone, so the column is scaled once, after all of its passes, and the
+scoreboard counts it as written only after that scale. The writeback line
+that an issue captures is taken by the first pass. The results are the same
+for every D, and only the timing changes.
+
+The single read port bounds the rate of a batch. An order-16 factor needs
+the issue passes below and one final capture read, and these take one
+read-port cycle each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dot units
+     - Issue passes, order 16
+     - Read-port cycles per matrix
+     - Read-port cycles, 64 matrices
+   * - 8
+     - 15
+     - 16
+     - 1,024
+   * - 4
+     - 27
+     - 28
+     - 1,792
+   * - 2
+     - 51
+     - 52
+     - 3,328
+   * - 1
+     - 99
+     - 100
+     - 6,400
 
 The 16 scale lanes take a 24-bit window of each residual, chosen from the
 pivot's exponent, multiply it by the 18-bit reciprocal, round to nearest and
@@ -266,7 +309,8 @@ before any arithmetic. A scale command bypasses the sequencer's queue when the
 queue is empty, and otherwise leaves one per cycle in queue order.
 
 The latencies below are fixed, apart from the wait in the scale queue. The
-chain of one column is the sum of the last five rows.
+chain of one column is the sum of the last five rows, and the issue is its
+last pass.
 
 .. list-table::
    :header-rows: 1
@@ -304,13 +348,17 @@ and every step overwrites an element of b with its y' and then its x', so the
 solution leaves the slot in place of b.
 
 After the last column of L, the sequencer runs n forward steps and then n
-back steps. Each step is one issue. Dot unit k takes right-hand side k as its
+back steps. The unit that serves bank k takes right-hand side k as its
 broadcast operand, gathered from the high halves of rows 0 to 7, and row i
 of L as its row operand for a forward step. For a back step it takes element
 i of every row instead, which is column i of L, because the issue read
 returns all 16 rows in one cycle. The unit's sum leaves the adder tree on
 residual row ``8 + k``, and the scale command scales it with the reciprocal
-of row i, read from a one-entry port of the reciprocal store. The result is
+of row i, read from a one-entry port of the reciprocal store. A step with
+``NRHS`` right-hand sides uses banks 0 to ``NRHS - 1`` and takes
+``ceil(NRHS / D)`` passes, so it is one issue with eight or four units. An
+order-16 solve with four right-hand sides takes 32 step passes with eight or
+four units, 64 with two and 128 with one. The result is
 written back as one masked element per right-hand side. After the back steps
 one capture read per right-hand side produces its solution beat.
 

@@ -153,7 +153,8 @@ Global registers
      - ``CONFIG``
      - RO
      - 0x04300810
-     - [7:0] slots (16), [15:8] dot units (8), [23:16] job tags (48), [31:24] clients (4)
+     - [7:0] slots (16), [15:8] dot units built (8, or 4, 2 or 1 in a reduced build), [23:16]
+       job tags (48), [31:24] clients (4)
    * - 0x00C
      - ``IRQ_SUMMARY``
      - RO
@@ -545,7 +546,12 @@ it still number at least the sum, over the other clients, of ``2 - h`` for
 every client that holds h < 2 tags. A job
 keeps its tag until its record write has been issued. Jobs run in up to 16
 slots, and jobs of all clients share the slots and the dot units by weight.
-The order in which different jobs' reads and writes appear on AXI is free.
+A client's share of the dot units is counted in issue cycles. A build with
+fewer than eight dot units issues a column in several passes, and every pass
+counts as one issue cycle. The results of a job (L, reciprocals, solutions,
+``SAT``, status and the ``NOT_PD`` column) are identical for every dot-unit
+count, and only the timing differs. The order in which different jobs' reads
+and writes appear on AXI is free.
 
 Reads
 ~~~~~
@@ -767,5 +773,7 @@ Timing
 The solve starts when the last column of L has been written. It adds 2n
 steps, each a single issue that reads the slot once and computes one 16-lane
 dot product per right-hand side, and ``NRHS`` reads of the slot for the
-solution beats. The scheduler charges a solve job ``3n - 1`` issues against
-the client's deficit, ``n - 1`` for the factorization and 2n for the solve.
+solution beats. A build with D dot units issues each step in
+``ceil(NRHS / D)`` passes. The scheduler charges a solve job ``3n - 1``
+issues against the client's deficit, ``n - 1`` for the factorization and 2n
+for the solve.
