@@ -113,10 +113,35 @@ def strip_comment(text):
     return text.split("//", 1)[0].rstrip()
 
 
-def candidates():
-    """Statement lines outside port lists and declarations, in file order."""
+def added_lines(since, files):
+    """Numbers of the lines of each file that were added or changed after commit since."""
+    added = {}
+    for path in files:
+        name = Path(path).name
+        result = subprocess.run(
+            ["git", "diff", "-w", "-U0", "--no-color", since, "--", f"rtl/{name}"],
+            capture_output=True,
+            text=True,
+            check=True,
+            cwd=ROOT,
+        )
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            numbers.update(range(start, start + count))
+        added[name] = numbers
+    return added
+
+
+def candidates(only=None):
+    """Statement lines outside port lists and declarations, in file order.
+
+    With only, a map from file name to line numbers, other lines and files are left out.
+    """
     found = []
     for name in UNIT_FILES:
+        if only is not None and name not in only:
+            continue
         in_header = False
         in_macro = 0
         in_checker = False
@@ -144,6 +169,8 @@ def candidates():
             if re.match(r"^\s*[\w:]+\s*(#\s*\()?\s*$", text) or re.match(r"^\s*\w+\s+u_\w+", text):
                 continue
             if not re.search(r"[=<>!&|?+\-^~*\[]", text) or RESET.search(text):
+                continue
+            if only is not None and number not in only[name]:
                 continue
             found.append((name, number, raw))
     return [c for c in found if not checker_only(c)]
@@ -468,10 +495,10 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(round_number, per_class, scratch):
+def draw(round_number, per_class, scratch, only=None):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
-    pool = {f"{name}:{number}": (name, number, raw) for name, number, raw in candidates()}
+    pool = {f"{name}:{number}": (name, number, raw) for name, number, raw in candidates(only)}
     order = shuffled(sorted(pool), f"kc-mutants-round-{round_number}", scratch)
 
     count = {"control": 0, "datapath": 0}
@@ -524,10 +551,24 @@ def main():
     parser.add_argument("--round", type=int, default=1, help="draw number, 1 for the first table")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and their class")
+    parser.add_argument("--since", metavar="COMMIT", help="draw only lines added after this commit")
+    parser.add_argument(
+        "--files", nargs="+", metavar="FILE", help="with --since, the RTL files to draw from (all units by default)"
+    )
     args = parser.parse_args()
 
+    only = None
+    if args.files and not args.since:
+        parser.error("--files needs --since")
+    if args.since:
+        files = args.files or UNIT_FILES
+        unknown = [f for f in files if Path(f).name not in UNIT_FILES]
+        if unknown:
+            parser.error(f"not a unit file: {' '.join(unknown)}")
+        only = added_lines(args.since, files)
+
     if args.list:
-        for name, number, raw in candidates():
+        for name, number, raw in candidates(only):
             print(f"{classify(raw, name, number):8s} {name}:{number}: {raw.strip()}")
         return 0
 
@@ -535,7 +576,7 @@ def main():
         print(f"{TABLE} exists; later draws only add rows (use --round 2 or above)", file=sys.stderr)
         return 1
     with tempfile.TemporaryDirectory() as scratch:
-        rows = draw(args.round, args.per_class, Path(scratch))
+        rows = draw(args.round, args.per_class, Path(scratch), only)
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE}")
     return 0
