@@ -143,7 +143,8 @@ Global registers
      - ``ID``
      - RO
      - 0x4B430100
-     - Block identifier and version
+     - [31:16] block identifier (0x4B43), [15:8] major version (1), [7:0] minor
+       version (0), so release 1.0 reads 0x4B430100
    * - 0x004
      - ``INSTANCE``
      - RO
@@ -632,7 +633,8 @@ the first entry that was not dispatched, with the current ``TAIL``.
 
 While the other clients keep the block fully loaded, every job of a disabled
 client that holds a slot releases it within 2,048 cycles of the disable, or of
-entering its slot if that is later, not counting the cycles in which at least
+entering its slot if that is later (16,384 / D cycles in a build with D dot
+units), not counting the cycles in which at least
 one of the client's reads or writes is outstanding at the memory (from the
 address handshake to the last read beat or the write response). The client
 is drained when every job it had dispatched has written its record, so the
@@ -776,4 +778,4 @@ dot product per right-hand side, and ``NRHS`` reads of the slot for the
 solution beats. A build with D dot units issues each step in
 ``ceil(NRHS / D)`` passes. The scheduler charges a solve job ``3n - 1``
 issues against the client's deficit, ``n - 1`` for the factorization and 2n
-for the solve.
+for the solve, whatever the dot-unit count.

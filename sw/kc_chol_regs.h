@@ -10,6 +10,12 @@
 #define KC_IRQ_SUMMARY            0x00Cu
 
 #define KC_ID_VALUE               0x4B430100u
+#define KC_ID_MINOR_SHIFT         0
+#define KC_ID_MINOR_MASK          0x000000FFu
+#define KC_ID_MAJOR_SHIFT         8
+#define KC_ID_MAJOR_MASK          0x0000FF00u
+#define KC_ID_BLOCK_SHIFT         16
+#define KC_ID_BLOCK_MASK          0xFFFF0000u
 
 #define KC_INSTANCE_ID_SHIFT      0
 #define KC_INSTANCE_ID_MASK       0x000000FFu
