@@ -143,7 +143,8 @@ Global registers
      - ``ID``
      - RO
      - 0x4B430100
-     - Block identifier and version
+     - [31:16] block identifier (0x4B43), [15:8] major version (1), [7:0] minor
+       version (0), so release 1.0 reads 0x4B430100
    * - 0x004
      - ``INSTANCE``
      - RO
@@ -153,7 +154,8 @@ Global registers
      - ``CONFIG``
      - RO
      - 0x04300810
-     - [7:0] slots (16), [15:8] dot units (8), [23:16] job tags (48), [31:24] clients (4)
+     - [7:0] slots (16), [15:8] dot units built (8, or 4, 2 or 1 in a reduced build), [23:16]
+       job tags (48), [31:24] clients (4)
    * - 0x00C
      - ``IRQ_SUMMARY``
      - RO
@@ -545,7 +547,12 @@ it still number at least the sum, over the other clients, of ``2 - h`` for
 every client that holds h < 2 tags. A job
 keeps its tag until its record write has been issued. Jobs run in up to 16
 slots, and jobs of all clients share the slots and the dot units by weight.
-The order in which different jobs' reads and writes appear on AXI is free.
+A client's share of the dot units is counted in issue cycles. A build with
+fewer than eight dot units issues a column in several passes, and every pass
+counts as one issue cycle. The results of a job (L, reciprocals, solutions,
+``SAT``, status and the ``NOT_PD`` column) are identical for every dot-unit
+count, and only the timing differs. The order in which different jobs' reads
+and writes appear on AXI is free.
 
 Reads
 ~~~~~
@@ -626,7 +633,8 @@ the first entry that was not dispatched, with the current ``TAIL``.
 
 While the other clients keep the block fully loaded, every job of a disabled
 client that holds a slot releases it within 2,048 cycles of the disable, or of
-entering its slot if that is later, not counting the cycles in which at least
+entering its slot if that is later (16,384 / D cycles in a build with D dot
+units), not counting the cycles in which at least
 one of the client's reads or writes is outstanding at the memory (from the
 address handshake to the last read beat or the write response). The client
 is drained when every job it had dispatched has written its record, so the
@@ -767,5 +775,7 @@ Timing
 The solve starts when the last column of L has been written. It adds 2n
 steps, each a single issue that reads the slot once and computes one 16-lane
 dot product per right-hand side, and ``NRHS`` reads of the slot for the
-solution beats. The scheduler charges a solve job ``3n - 1`` issues against
-the client's deficit, ``n - 1`` for the factorization and 2n for the solve.
+solution beats. A build with D dot units issues each step in
+``ceil(NRHS / D)`` passes. The scheduler charges a solve job ``3n - 1``
+issues against the client's deficit, ``n - 1`` for the factorization and 2n
+for the solve, whatever the dot-unit count.
