@@ -569,8 +569,9 @@ Tests
      - Clients 0 to 2 each run 44 order-16 jobs. Client 3 posts 28 jobs of
        order 8 to 16 and is disabled after four records, with only
        ``IRQ_ENABLE.DRAINED`` set. The drain time is measured as described
-       below and must not exceed 2,048 cycles. The untouched entries are then
-       run after a new enable.
+       below and must not exceed the specification's limit of 16,384 / D
+       cycles with D dot units (2,048 cycles with eight). The untouched
+       entries are then run after a new enable.
    * - ``test_drain_time_solve``
      - 112
      - As ``test_drain_time``, but every job of all four clients is an
@@ -710,8 +711,8 @@ the field differs from ``KC_DOT_UNITS``.
 
 A column takes up to 8/N passes, so every simulation-time limit, ``HEAD``
 stall budget, drain and feeder budget and test watchdog is multiplied by
-8/N. At eight units they keep the values given above. The drain limit of
-2,048 cycles is the specification's and is not scaled.
+8/N. At eight units they keep the values given above. The drain limit is
+the specification's own, 16,384 / N cycles.
 
 ``make test`` runs ``test-top-d2``, ``test-clients-d2``, ``test-solve-d2``
 and ``test-top-d4``. ``make perf-batch`` and ``make latency`` also run

@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import BEAT, CLOCK_NS, JOB_STRIDE, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, stretched, value_of
+from kc_env import (BEAT, CLOCK_NS, DOT_UNITS, JOB_STRIDE, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, stretched,
+                    value_of)
 from kc_measure import at_count, figure
 
 SLVERR = 2
@@ -15,7 +16,7 @@ STALL = stretched(3000)
 ENABLED = 1
 DRAINED = 2
 HALTED = 4
-DRAIN_LIMIT = 2048
+DRAIN_LIMIT = 16384 // DOT_UNITS
 RHS = 4
 CLIENTS = range(km.NUM_CLIENTS)
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
