@@ -714,8 +714,8 @@ stall budget, drain and feeder budget and test watchdog is multiplied by
 8/N. At eight units they keep the values given above. The drain limit is
 the specification's own, 16,384 / N cycles.
 
-``make test`` runs ``test-top-d2``, ``test-clients-d2``, ``test-solve-d2``
-and ``test-top-d4``. ``make perf-batch`` and ``make latency`` also run
+``make test`` runs ``test-top-d2``, ``test-clients-d2``, ``test-solve-d2``,
+``test-top-d4`` and ``test-top-d1``. ``make perf-batch`` and ``make latency`` also run
 ``perf-batch-d2`` and ``latency-d2``. These print their ``FIGURE`` lines with
 the count in the name and check no throughput or latency target, because the
 targets belong to the eight-unit block. Every other check of those tests

@@ -36,6 +36,6 @@ latency-d%: venv
 	$(call run_top,test_kc_latency,latency_d$*)
 	@grep -h "FIGURE" $(BUILD)/latency_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
 
-test: test-top-d2 test-clients-d2 test-solve-d2 test-top-d4
+test: test-top-d2 test-clients-d2 test-solve-d2 test-top-d4 test-top-d1
 perf-batch: perf-batch-d2
 latency: latency-d2

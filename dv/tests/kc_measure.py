@@ -26,7 +26,9 @@ log = logging.getLogger("cocotb.kc_measure")
 
 def at_count(name):
     """Name of a figure, with the dot-unit count when it is not the full one."""
-    return name if DOT_UNITS == km.DOT_UNITS else f"{name} at {DOT_UNITS} dot units"
+    if DOT_UNITS == km.DOT_UNITS:
+        return name
+    return f"{name} at {DOT_UNITS} dot unit{'s' if DOT_UNITS > 1 else ''}"
 
 
 def figure(name, value, target=None, unit=""):
