@@ -49,6 +49,8 @@ async def test_batch_throughput(dut):
                             ("R channel", "r"), ("W channel", "w")):
             figure(at_count(f"{label} utilisation"), f"{100 * probe.utilisation(name, start, end + 1):.1f} %")
         figure(at_count("peak outstanding writes"), probe.peak_outstanding(start, end + 1))
+        figure(at_count("dot-array issues per matrix"), f"{probe.count('issue', start, end + 1) / BATCH:.1f}")
+        figure(at_count("slot store reads per matrix"), f"{probe.count('rd', start, end + 1) / BATCH:.1f}")
         data_writes = [address for awid, address, cycle in probe.aw_log
                        if awid == 0 and start <= cycle <= end]
         figure(at_count("data writes per matrix"), f"{len(data_writes) / BATCH:.1f} "
