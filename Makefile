@@ -11,6 +11,7 @@ include tools/tools.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/tests/soak.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
 	test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
@@ -41,7 +42,7 @@ elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)

@@ -1,0 +1,34 @@
+# constrained-random soak, one simulator run per seed in its own folder
+
+SEEDS ?= 4
+SOAK_JOBS ?= 40
+SOAK_PARALLEL ?= 3
+SOAK_CI_SEEDS := 1 2 3
+SOAK_DIR = $(BUILD)/soak
+SOAK_TB_F ?= $(TB_F)
+
+# SEEDS=N runs seeds 1 to N, a list of two or more runs those seeds, SEED=K runs seed K alone
+soak_list = $(strip $(if $(SEED),$(SEED),$(if $(word 2,$(SEEDS)),$(SEEDS),$(shell seq 1 $(SEEDS)))))
+
+.PHONY: soak soak-ci soak-runs soak-force
+
+soak: venv
+	@mkdir -p $(SOAK_DIR)
+	@$(MAKE) --no-print-directory -j$(SOAK_PARALLEL) soak-runs SOAK_LIST="$(soak_list)"
+	@$(VENV_PY) dv/tests/kc_soak_check.py --summary $(SOAK_DIR) $(soak_list)
+
+soak-ci:
+	@$(MAKE) --no-print-directory soak SEEDS="$(SOAK_CI_SEEDS)" SEED=
+
+soak-runs: $(foreach seed,$(SOAK_LIST),$(SOAK_DIR)/seed_$(seed)/outcome.txt)
+
+# the simulator exits non-zero after a failed assertion while the cocotb test still
+# passes, so the exit status is kept for the check and never stops the other seeds
+$(SOAK_DIR)/seed_%/outcome.txt: soak-force
+	@rm -f $@ $(@D)/exit_status
+	@export KC_SOAK_SEED=$* KC_SOAK_JOBS=$(SOAK_JOBS); \
+	  ( $(call sim_cocotb,$(@D),$(SOAK_TB_F),kc_chol_tb,test_kc_soak,$(CURDIR)/dv/tests:$(CURDIR)/dv/model) ) \
+	  > /dev/null 2>&1; echo $$? > $(@D)/exit_status
+	@$(VENV_PY) dv/tests/kc_soak_check.py $(@D) $*
+
+soak-force:
