@@ -114,6 +114,13 @@ The following checks are made in every test.
 * No AXI request touches the A or L range of a descriptor that must end with
   ``BAD_DESC`` or ``WINDOW_ERR``.
 
+The concurrent assertions of the RTL (``KC_ASSERT``) run in every simulation.
+The simulator reports a failed assertion as a line ``ERROR: <file>:<line>:
+<scope>: <name>`` followed by a ``Scope:`` line, lets the run finish and then
+exits with status 1, while cocotb still records the test as passed in
+``results.xml``. The make targets therefore fail on the simulator's exit
+status, and the soak also reads the assertion lines from the log.
+
 Tests
 -----
 
@@ -224,6 +231,10 @@ every test. The targets are met by the whole run.
      - the read limit and a deep write queue
    * - ``r_interleaved``
      - read bursts of two IDs interleaved
+
+The RTL carries the cover point ``slot_reuse_next_cycle``, a ``KC_COVER`` of a
+slot that is bound again in the cycle after its release. It is counted by the
+Verilator run of ``make coverage``, which fails when it is never hit.
 
 Solve tests
 -----------
@@ -650,3 +661,149 @@ its record.
 
 The client under drain always has a request at the memory, so the memory time
 covers almost the whole drain. The total alone is already below the limit.
+
+Soak
+----
+
+``dv/tests/test_kc_soak.py`` holds one test, ``test_soak``, which runs
+constrained-random traffic on all four clients at once. The seed is taken
+from ``KC_SOAK_SEED`` and the number of planned jobs per client from
+``KC_SOAK_JOBS``. Without them the test runs seed 1 with 20 jobs per client,
+which keeps ``make coverage`` short. Job and descriptor generators are in
+``dv/tests/kc_soak_stimulus.py``.
+
+Each client owns the lower 62 KiB of its quarter of the test memory as its
+window. Its ring sits at the base, 56 job slots of 1 KiB follow (A at offset
+0, L at 0x200, right-hand sides from 0x380), and the top 2 KiB of the window
+is a scratch area that only invalid descriptors point into. The rest of the
+quarter lies outside every window.
+
+Every seed contains each of the following at least once, on clients drawn
+at random. The other jobs and episodes are drawn with fixed weights.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Content
+   * - Clients
+     - Four rings of 5 to 32 entries, weights 1 to 15, ``EPSILON`` from 0 to
+       4,096 in steps of 256 and a random ``IRQ_ENABLE``. Rings wrap many
+       times and some are resized.
+   * - Jobs
+     - Factor and factor-and-solve (1 to 4 right-hand sides, random
+       ``BFRAC``), orders 1 to 16, random even ``AFRAC``, random values in the
+       ignored fields, good and conditioned matrices, matrices that fail at a
+       random column or only at their last one.
+   * - Pivots at the threshold
+     - A column cut off from the rest of the matrix with diagonal
+       ``EPSILON / 256``, so its pivot equals the threshold and the job ends
+       ``NOT_PD``, or with diagonal one LSB higher, so it passes. Coupled
+       columns are also lowered to within one LSB below or above the
+       threshold.
+   * - Data errors
+     - SLVERR and DECERR on one beat of A or of b, which must give
+       ``READ_ERR``, and on one L line, reciprocal beat or solution beat, which
+       must give ``WRITE_ERR``.
+   * - Descriptor errors
+     - ``BAD_DESC`` of every kind and ``WINDOW_ERR`` with ranges above the
+       limit, below the base and wrapping past 2^32.
+   * - Halts
+     - SLVERR and DECERR on a descriptor read (cause 1) and on a record
+       (cause 2), sometimes with a second record error while halted.
+   * - Disable
+     - ``ENABLE`` cleared 0 to 800 cycles after a doorbell with jobs in flight.
+       ``HEAD`` must not move once the client is drained.
+   * - Register changes
+     - ``EPSILON`` rewritten while jobs run, only when no pending job ends
+       differently under the new value, and ``WEIGHT`` rewritten every 100 to
+       800 cycles, with refused writes among them.
+   * - Memory
+     - Backpressure of 0 to 50 % on each channel, write-response jitter of up
+       to 120 cycles, and up to 400 cycles of extra latency on random A reads
+       and up to 150 on each ring.
+
+After a halt or a disable the test follows the recovery of the interface
+specification. It waits for ``DRAINED``, checks that every entry from
+``HEAD`` on is untouched, compares the client's registers with the model and
+clears ``IRQ_STATUS``. It may then change ``EPSILON`` and may reconfigure the
+ring, in which case an enable with the ring outside a lowered window must be
+refused, the pending entries are dropped and posted again on the new ring.
+Finally it sets ``ENABLE``.
+
+The soak adds the following checks to those of every test.
+
+* A descriptor read covers only ring entries that hold a posted descriptor
+  whose record has not been issued. Every other read lies inside the A or b
+  range of a live job, inside its own client's window, and every data write
+  inside the L or b range of a live job. A job is live from its post to the
+  address handshake of its record.
+* Every data write beat carries exactly the model's strobes and bytes and is
+  written once. A record is issued only after every beat of its job.
+* Each ring entry receives exactly one record per retired job, in ring
+  order, and dropped entries none. ``HEAD`` stops before the failed
+  descriptor read and passes the failed record. ``FAIL_INDEX`` holds the
+  first entry of the failed read or the entry of the first failed record.
+* At the end every register, ``irq_o`` and the whole memory are compared with
+  the model, and every injected error must have been answered exactly once.
+
+Running the soak
+~~~~~~~~~~~~~~~~
+
+``make soak SEEDS=N`` runs seeds 1 to N, ``SEEDS="3 7 11"`` runs a list and
+``SEED=K`` runs seed K alone. ``SOAK_JOBS`` sets the planned jobs per client
+(60) and ``SOAK_PARALLEL`` the seeds run at once (3). Each seed runs in
+``build/soak/seed_<N>/`` under a watchdog of 40,000 plus 2,500 times
+``SOAK_JOBS`` cycles, and a seed still running at the limit is reported as a
+hang. One line is printed per seed with the seed, the retired and dropped
+jobs, the clients, the errors injected, the outcome and the cycles.
+
+A seed passes only when its test passed in ``results.xml``, the simulator
+exited with status 0, the log holds no failed assertion and the test printed
+its summary line. The target fails when any seed fails. A failing seed stays
+in the runs and is listed in ``dv/known_failures.txt`` as ``soak_seed_<N>``
+with its reason. It is then reported as a known failure and does not fail the
+target. ``make soak-selfcheck`` runs one seed on a copy of the testbench with
+an added assertion that fires at the first record write, and passes only when
+that seed fails on it.
+
+``make soak-ci``, part of ``make test``, runs seeds 1, 2 and 3.
+
+Corner cases and invariants
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case or invariant
+     - Covered by
+   * - A matrix that loses definiteness only at its last column inside a
+       batch of good matrices
+     - ``test_kc_chol.test_failures``, ``test_kc_solve.test_solve_failures``,
+       ``test_kc_soak.test_soak``
+   * - Order-1 matrices and diagonals at both ends of the INT16 range
+     - ``test_kc_chol.test_order_one``, ``test_kc_chol.test_diagonal_extremes``
+   * - A read error for one client mid-batch while the others run
+     - ``test_kc_clients.test_read_error``, ``test_kc_soak.test_soak``
+   * - A weight change or a client disable with jobs in flight
+     - ``test_kc_clients.test_weight_change``,
+       ``test_kc_clients.test_drain_time``,
+       ``test_kc_chol.test_disable_in_traffic``, ``test_kc_soak.test_soak``
+   * - A slot reused in the cycle after its completion
+     - ``test_kc_perf.test_batch_throughput`` and
+       ``test_kc_chol.test_mixed_batch``, which keep matrices waiting for a
+       slot. The cover point ``slot_reuse_next_cycle`` must be hit in ``make
+       coverage``.
+   * - Exactly one record per accepted descriptor, in ring order per client
+     - The ring-order and ``HEAD`` checks of every test, the record counts of
+       ``test_kc_clients`` (``test_descriptor_error`` and
+       ``test_record_error`` for halts), ``test_kc_soak.test_soak``
+   * - Nothing read or written outside the owner's window, and nothing a
+       client reads or receives written by another client's job
+     - ``test_kc_clients.test_four_clients``,
+       ``test_kc_chol.test_bad_descriptors``, ``test_kc_soak.test_soak``
+   * - No dot product issued before the columns it reads are written
+     - The concurrent assertions of the RTL, in every simulation. A failed
+       assertion fails the run, as described under checks.
+   * - Every result bit-exact against the model
+     - Every top-level test, ``test_kc_soak.test_soak`` with every seed

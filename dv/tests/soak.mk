@@ -1,7 +1,7 @@
 # constrained-random soak, one simulator run per seed in its own folder
 
 SEEDS ?= 4
-SOAK_JOBS ?= 40
+SOAK_JOBS ?= 60
 SOAK_PARALLEL ?= 3
 SOAK_CI_SEEDS := 1 2 3
 SOAK_DIR = $(BUILD)/soak
