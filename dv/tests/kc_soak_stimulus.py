@@ -130,10 +130,11 @@ def near_threshold(rng, n, column, frac, eps, above):
 
 
 def matrix_for(rng, flavor, n, frac, eps):
-    if flavor == FAIL_LAST and n > 1:
-        return st.fail_at(rng, n, n - 1, frac, margin=int(rng.integers(0, 3)), epsilon=eps)
-    if flavor == FAIL_COLUMN:
-        return st.fail_at(rng, n, int(rng.integers(0, n)), frac, margin=int(rng.integers(0, 3)), epsilon=eps)
+    if flavor in (FAIL_LAST, FAIL_COLUMN) and n > 1:
+        # a margin of 0 leaves the pivot at or just above zero, which fails only under a threshold
+        column = n - 1 if flavor == FAIL_LAST else int(rng.integers(0, n))
+        margin = int(rng.integers(0 if eps else 1, 3))
+        return st.fail_at(rng, n, column, frac, margin=margin, epsilon=eps)
     if flavor in (EPS_AT, EPS_ABOVE):
         value = eps >> 8
         if flavor == EPS_ABOVE:

@@ -205,6 +205,7 @@ class SoakClient:
         job.soak_seen = set()
         job.soak_beats = ss.written_beats(job.writes)
         job.soak_spans = {"read": [], "write": []}
+        job.soak_before = {}
         env.live_entries[self.index][address] = job
         if job.status in (km.BAD_DESC, km.WINDOW_ERR):
             # the ranges of an earlier job in this entry would be checked at this record
@@ -216,6 +217,9 @@ class SoakClient:
             if desc.opcode == 1:
                 job.soak_spans["read"].append((desc.b_addr, desc.b_addr + km.b_bytes(desc)))
                 job.soak_spans["write"].append((desc.b_addr, desc.b_addr + km.b_bytes(desc)))
+            # a reused slot still holds the outputs of its earlier job
+            for low, high in job.soak_spans["write"]:
+                job.soak_before[low] = env.memory.read(low, high - low)
             env.live_jobs.append(job)
             self.slot_jobs[desc.a_addr] = job
         self.posted += 1
@@ -295,7 +299,7 @@ class SoakClient:
             env.check(env.untouched(address, address + BEAT),
                       f"client {self.index} {label}: entry {index} overwritten before it ran")
             for low, high in job.soak_spans["write"]:
-                env.check(env.untouched(low, high),
+                env.check(env.memory.read(low, high - low) == job.soak_before[low],
                           f"client {self.index} {label}: output of entry {index} written before it ran")
 
     def discard_pending(self):
@@ -303,8 +307,8 @@ class SoakClient:
         env = self.env
         dropped = []
         for _, address, _, job in self.client.pending:
-            for byte in job.writes:
-                env.expected[byte - MEM_BASE] = env.baseline[byte - MEM_BASE]
+            for low, before in job.soak_before.items():
+                env.expected[low - MEM_BASE : low - MEM_BASE + len(before)] = before
             for rule in job.soak_rules:
                 rule["count"] = 0
             env.live_entries[self.index].pop(address, None)
