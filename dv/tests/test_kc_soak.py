@@ -71,8 +71,11 @@ class SoakEnv(Env):
         super().on_write_address(awid, address)
         client = awid - 1 if 1 <= awid <= km.NUM_CLIENTS else None
         if client is None:
-            if self.owner_of(address, address + 1, "write") is None:
+            job = self.owner_of(address, address + 1, "write")
+            if job is None:
                 self.error(f"data write 0x{address:08x} outside every live L and B range")
+            elif not km.inside(address, address + 1, *self.windows.get(job.soak_client, (0, 0))):
+                self.error(f"data write 0x{address:08x} for client {job.soak_client} outside its window")
             return
         job = self.live_entries[client].pop(address, None)
         if job is None:
@@ -118,7 +121,6 @@ class SoakClient:
         self.allocator = ss.allocator_of(index)
         self.slot_jobs = {}
         self.tag = 0
-        self.rules = []
         self.posted = 0
         self.retired = 0
         self.discarded = 0
@@ -237,6 +239,12 @@ class SoakClient:
                 taken.append(plan)
         self.plans.extendleft(reversed(skipped))
         return taken
+
+    async def make_room(self, entries):
+        keep = max(0, self.client.ring.size - 1 - entries)
+        if len(self.client.pending) > keep:
+            return await self.collect(keep=keep)
+        return True
 
     def batch_size(self):
         room = self.client.free_entries()
@@ -380,6 +388,7 @@ class SoakClient:
         env = self.env
         client = self.client
         response = response or (ss.SLVERR if self.rng.integers(0, 2) else ss.DECERR)
+        await self.make_room(2)
         plans = self.take_plans(max(2, self.batch_size()))
         if not plans:
             return True
@@ -412,6 +421,7 @@ class SoakClient:
         env = self.env
         client = self.client
         response = response or (ss.SLVERR if self.rng.integers(0, 2) else ss.DECERR)
+        await self.make_room(2)
         plans = self.take_plans(max(2, self.batch_size()))
         if not plans:
             return True
