@@ -58,7 +58,9 @@ def judge(folder, seed):
 
     status_path = folder / "exit_status"
     status = status_path.read_text().strip() if status_path.exists() else "missing"
-    if status != "0":
+    if status == "124":
+        reasons.append("stopped at the wall-clock limit")
+    elif status != "0":
         reasons.append(f"simulator exit status {status}")
 
     summary = SOAK_LINE.search(text)

@@ -3,6 +3,7 @@
 SEEDS ?= 4
 SOAK_JOBS ?= 60
 SOAK_PARALLEL ?= 3
+SOAK_WALL ?= 1800
 SOAK_CI_SEEDS := 1 2 3
 SOAK_DIR = $(BUILD)/soak
 SOAK_TB_F ?= $(TB_F)
@@ -23,11 +24,12 @@ soak-ci:
 soak-runs: $(foreach seed,$(SOAK_LIST),$(SOAK_DIR)/seed_$(seed)/outcome.txt)
 
 # the simulator exits non-zero after a failed assertion while the cocotb test still
-# passes, so the exit status is kept for the check and never stops the other seeds
+# passes, so the exit status is kept for the check and never stops the other seeds.
+# The cycle watchdog cannot stop a run that hangs without simulated time, hence the wall limit.
 $(SOAK_DIR)/seed_%/outcome.txt: soak-force
 	@rm -f $@ $(@D)/exit_status
 	@export KC_SOAK_SEED=$* KC_SOAK_JOBS=$(SOAK_JOBS); \
-	  ( $(call sim_cocotb,$(@D),$(SOAK_TB_F),kc_chol_tb,test_kc_soak,$(CURDIR)/dv/tests:$(CURDIR)/dv/model) ) \
+	  timeout -k 10 $(SOAK_WALL) sh -c '$(call sim_cocotb,$(@D),$(SOAK_TB_F),kc_chol_tb,test_kc_soak,$(CURDIR)/dv/tests:$(CURDIR)/dv/model)' \
 	  > /dev/null 2>&1; echo $$? > $(@D)/exit_status
 	@$(VENV_PY) dv/tests/kc_soak_check.py $(@D) $*
 
