@@ -719,9 +719,9 @@ at random. The other jobs and episodes are drawn with fixed weights.
        differently under the new value, and ``WEIGHT`` rewritten every 100 to
        800 cycles, with refused writes among them.
    * - Memory
-     - Backpressure of 0 to 50 % on each channel, write-response jitter of up
-       to 120 cycles, and up to 400 cycles of extra latency on random A reads
-       and up to 150 on each ring.
+     - Backpressure of 0 to 50 % on each channel, write-response jitter below
+       120 cycles, and extra latency below 400 cycles on random A reads and
+       below 150 cycles on each ring.
 
 After a halt or a disable the test follows the recovery of the interface
 specification. It waits for ``DRAINED``, checks that every entry from
