@@ -11,6 +11,7 @@ from kc_env import BEAT, CLOCK_NS, MEM_BASE, RING_AREA, Client, Env, cycle_now, 
 
 SEED = int(os.environ.get("KC_SOAK_SEED", "1"))
 JOBS = int(os.environ.get("KC_SOAK_JOBS", "20"))
+WATCHDOG = int(os.environ.get("KC_SOAK_CYCLES", str(40000 + 2500 * JOBS)))
 CLIENTS = range(km.NUM_CLIENTS)
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 STALL = 8000
@@ -588,7 +589,7 @@ async def test_soak(dut):
         base, limit = ss.window_of(c)
         memory.delay_reads(base, base + RING_AREA, int(rng.integers(0, 150)))
 
-    limit = 40000 + 2500 * JOBS
+    limit = WATCHDOG
     outcome = "fail"
     try:
         async def body():
