@@ -353,7 +353,7 @@ class SoakClient:
         await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
         if self.rng.integers(0, 2):
             await self.change_epsilon()
-        if self.rng.integers(0, 3) == 0:
+        if self.rng.integers(0, 3) == 0 or not env.tally.get("ring_reconfigured"):
             await self.reconfigure()
         await self.client.enable()
         for offset in (km.STATUS, km.FAIL_INDEX, km.HEAD):
@@ -369,7 +369,8 @@ class SoakClient:
     async def epsilon(self, _):
         await self.post_batch(allow_eps=False)
         await ClockCycles(self.env.dut.clk, int(self.rng.integers(1, 400)))
-        await self.change_epsilon()
+        if self.client.pending and await self.change_epsilon():
+            self.env.count("epsilon_change_in_flight")
         return await self.collect(keep=int(self.rng.integers(0, 3)))
 
     async def disable(self, _):
@@ -547,6 +548,24 @@ def check_rules(env, soak_clients):
                           f"at 0x{rule['start']:08x} answered {len(rule['hits'])} times")
 
 
+# stimulus that every seed must have delivered
+REQUIRED_TALLY = [
+    "read_a_slverr", "read_a_decerr", "read_b_slverr", "read_b_decerr", "write_data_slverr",
+    "write_data_decerr", "desc_halt_slverr", "desc_halt_decerr", "record_halt_slverr",
+    "record_halt_decerr", "disable", "epsilon_change_in_flight", "weight_change", "ring_reconfigured",
+    "eps_at_NOT_PD", "eps_above_DONE", "status_BAD_DESC", "status_WINDOW_ERR", "status_NOT_PD", "solve",
+]
+
+
+def check_mix(env):
+    missing = [name for name in REQUIRED_TALLY if not env.tally.get(name)]
+    if not env.coverage.get("phase_0"):
+        missing.append("ring wrap")
+    orders = {name for name in env.coverage if name.startswith("order_")}
+    env.count("orders", len(orders))
+    env.check(not missing, f"stimulus: the seed lacks {', '.join(missing)}")
+
+
 async def final_checks(env, soak_clients):
     clients = [s.client for s in soak_clients]
     for client in clients:
@@ -562,6 +581,7 @@ async def final_checks(env, soak_clients):
     check_records_once(env, clients)
     check_rules(env, soak_clients)
     tally_results(env, soak_clients)
+    check_mix(env)
     env.check_memory("soak")
     for c in CLIENTS:
         env.check(not env.live_entries[c], f"client {c}: {len(env.live_entries[c])} entries never recorded")
