@@ -712,7 +712,8 @@ at random. The other jobs and episodes are drawn with fixed weights.
      - SLVERR and DECERR on a descriptor read (cause 1) and on a record
        (cause 2), sometimes with a second record error while halted.
    * - Disable
-     - ``ENABLE`` cleared 0 to 800 cycles after a doorbell with jobs in flight.
+     - ``ENABLE`` cleared less than 800 cycles after a doorbell with jobs in
+       flight.
        ``HEAD`` must not move once the client is drained.
    * - Register changes
      - ``EPSILON`` rewritten while jobs run, only when no pending job ends
@@ -755,7 +756,9 @@ Running the soak
 (60) and ``SOAK_PARALLEL`` the seeds run at once (3). Each seed runs in
 ``build/soak/seed_<N>/`` under a watchdog of 40,000 plus 2,500 times
 ``SOAK_JOBS`` cycles, and a seed still running at the limit is reported as a
-hang. One line is printed per seed with the seed, the retired and dropped
+hang. ``KC_SOAK_CYCLES`` in ``EXTRA_ENV`` sets another limit, and a run that
+stops advancing simulated time is ended after ``SOAK_WALL`` seconds (1,800).
+One line is printed per seed with the seed, the retired and dropped
 jobs, the clients, the errors injected, the outcome and the cycles.
 
 A seed passes only when its test passed in ``results.xml``, the simulator
@@ -767,7 +770,8 @@ target. ``make soak-selfcheck`` runs one seed on a copy of the testbench with
 an added assertion that fires at the first record write, and passes only when
 that seed fails on it.
 
-``make soak-ci``, part of ``make test``, runs seeds 1, 2 and 3.
+``make soak-ci``, part of ``make test``, runs seeds 1 to 4 with the default
+size in about one minute.
 
 Corner cases and invariants
 ---------------------------
