@@ -24,8 +24,8 @@ soak-ci:
 soak-runs: $(foreach seed,$(SOAK_LIST),$(SOAK_DIR)/seed_$(seed)/outcome.txt)
 
 # the simulator exits non-zero after a failed assertion while the cocotb test still
-# passes, so the exit status is kept for the check and never stops the other seeds.
-# The cycle watchdog cannot stop a run that hangs without simulated time, hence the wall limit.
+# passes, so the exit status is kept for the check and never stops the other seeds,
+# and the wall limit ends a run that hangs without advancing simulated time
 $(SOAK_DIR)/seed_%/outcome.txt: soak-force
 	@rm -f $@ $(@D)/exit_status
 	@export KC_SOAK_SEED=$* KC_SOAK_JOBS=$(SOAK_JOBS); \
