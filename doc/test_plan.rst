@@ -753,7 +753,8 @@ Running the soak
 
 ``make soak SEEDS=N`` runs seeds 1 to N, ``SEEDS="3 7 11"`` runs a list and
 ``SEED=K`` runs seed K alone. ``SOAK_JOBS`` sets the planned jobs per client
-(60) and ``SOAK_PARALLEL`` the seeds run at once (3). Each seed runs in
+(60) and ``SOAK_PARALLEL`` the seeds run at once (3). Under ``make -j`` the
+seeds share the job slots of that make instead. Each seed runs in
 ``build/soak/seed_<N>/`` under a watchdog of 40,000 plus 2,500 times
 ``SOAK_JOBS`` cycles, and a seed still running at the limit is reported as a
 hang. ``KC_SOAK_CYCLES`` in ``EXTRA_ENV`` sets another limit, and a run that

@@ -8,6 +8,9 @@ SOAK_CI_SEEDS := 1 2 3 4
 SOAK_DIR = $(BUILD)/soak
 SOAK_TB_F ?= $(TB_F)
 
+# under make -j the seeds share its job slots
+soak_parallel = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(SOAK_PARALLEL))
+
 # SEEDS=N runs seeds 1 to N, a list of two or more runs those seeds, SEED=K runs seed K alone
 soak_list = $(strip $(if $(SEED),$(SEED),$(if $(word 2,$(SEEDS)),$(SEEDS),$(shell seq 1 $(SEEDS)))))
 
@@ -15,7 +18,7 @@ soak_list = $(strip $(if $(SEED),$(SEED),$(if $(word 2,$(SEEDS)),$(SEEDS),$(shel
 
 soak: venv
 	@mkdir -p $(SOAK_DIR)
-	@$(MAKE) --no-print-directory -j$(SOAK_PARALLEL) soak-runs SOAK_LIST="$(soak_list)"
+	@$(MAKE) --no-print-directory $(soak_parallel) soak-runs SOAK_LIST="$(soak_list)"
 	@$(VENV_PY) dv/tests/kc_soak_check.py --summary $(SOAK_DIR) $(soak_list)
 
 soak-ci:
