@@ -768,8 +768,8 @@ its summary line. The target fails when any seed fails. A failing seed stays
 in the runs and is listed in ``dv/known_failures.txt`` as ``soak_seed_<N>``
 with its reason. It is then reported as a known failure and does not fail the
 target. ``make soak-selfcheck`` runs one seed on a copy of the testbench with
-an added assertion that fires at the first record write, and passes only when
-that seed fails on it.
+an added assertion that fires at every record write. It passes only when the
+seed fails on the assertion alone while its cocotb test passes.
 
 ``make soak-ci``, part of ``make test``, runs seeds 1 to 4 with the default
 size in about one minute.

@@ -38,7 +38,7 @@ $(SOAK_DIR)/seed_%/outcome.txt: soak-force
 
 soak-force:
 
-# a copy of the testbench whose added assertion fires at the first record write, to show
+# a copy of the testbench whose added assertion fires at every record write, to show
 # that a failed assertion fails a soak seed although its cocotb test passes
 SOAK_PROBE_DIR = $(BUILD)/soak_probe
 
@@ -48,10 +48,11 @@ soak-selfcheck: venv
 	  -e 's/^endmodule/  logic clk_i;\n  assign clk_i = clk;\n  `KC_ASSERT(soak_probe_a, !(m_axi_awvalid \&\& m_axi_awready \&\& m_axi_awid != 0))\nendmodule/' \
 	  dv/tb/kc_chol_tb.sv > $(SOAK_PROBE_DIR)/kc_chol_tb.sv
 	@printf -- '-F $(CURDIR)/rtl/kc_chol.f\n$(SOAK_PROBE_DIR)/kc_chol_tb.sv\n' > $(SOAK_PROBE_DIR)/kc_chol_tb.f
-	@if $(MAKE) --no-print-directory soak SEED=1 SOAK_JOBS=4 BUILD=$(SOAK_PROBE_DIR) VENV=$(VENV) \
+	@if $(MAKE) --no-print-directory soak SEED=1 SOAK_JOBS=20 BUILD=$(SOAK_PROBE_DIR) VENV=$(VENV) \
 	  SOAK_TB_F=$(SOAK_PROBE_DIR)/kc_chol_tb.f > $(SOAK_PROBE_DIR)/soak.log 2>&1; then \
 	  cat $(SOAK_PROBE_DIR)/soak.log; echo "soak-selfcheck: the seed passed despite a failed assertion"; exit 1; fi
-	@grep -q "outcome FAIL .*assertion failures (kc_chol_tb.soak_probe_a" $(SOAK_PROBE_DIR)/soak.log || \
-	  { cat $(SOAK_PROBE_DIR)/soak.log; echo "soak-selfcheck: the failed assertion was not reported"; exit 1; }
+	@grep "outcome FAIL .*assertion failures (kc_chol_tb.soak_probe_a" $(SOAK_PROBE_DIR)/soak.log | \
+	  grep -qv "test_soak failed" || \
+	  { cat $(SOAK_PROBE_DIR)/soak.log; echo "soak-selfcheck: the seed did not fail on the assertion alone"; exit 1; }
 	@grep -m1 "outcome FAIL" $(SOAK_PROBE_DIR)/soak.log
 	@echo "soak-selfcheck: a failed assertion fails the seed"
