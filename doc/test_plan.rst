@@ -232,8 +232,8 @@ every test. The targets are met by the whole run.
    * - ``r_interleaved``
      - read bursts of two IDs interleaved
 
-The RTL carries the cover point ``slot_reuse_next_cycle``, a ``KC_COVER`` of a
-slot that is bound again in the cycle after its release. It is counted by the
+The scheduler carries the cover point ``sched_slot_reuse_next_cycle_c``, a
+``KC_COVER`` of a slot that is bound again in the cycle after its release. It is counted by the
 Verilator run of ``make coverage``, which fails when it is never hit.
 
 Solve tests
@@ -798,10 +798,10 @@ Corner cases and invariants
        ``test_kc_clients.test_drain_time``,
        ``test_kc_chol.test_disable_in_traffic``, ``test_kc_soak.test_soak``
    * - A slot reused in the cycle after its completion
-     - ``test_kc_perf.test_batch_throughput`` and
-       ``test_kc_chol.test_mixed_batch``, which keep matrices waiting for a
-       slot. The cover point ``slot_reuse_next_cycle`` must be hit in ``make
-       coverage``.
+     - Every top-level module that queues matrices behind busy slots, most
+       often ``test_kc_fairness``, ``test_kc_clients`` and ``test_kc_latency``.
+       The cover point ``sched_slot_reuse_next_cycle_c`` must be hit in
+       ``make coverage``.
    * - Exactly one record per accepted descriptor, in ring order per client
      - The ring-order and ``HEAD`` checks of every test, the record counts of
        ``test_kc_clients`` (``test_descriptor_error`` and
