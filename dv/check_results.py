@@ -22,9 +22,10 @@ def main(path):
     for case in ET.parse(path).getroot().iter("testcase"):
         name = case.get("name")
         bad = case.find("failure") is not None or case.find("error") is not None
+        # a skipped test decides nothing, so it counts as a failure
         if case.find("skipped") is not None:
             print(f"skipped: {name}")
-            continue
+            bad = True
         if bad:
             failed += 1
             if name in known:
