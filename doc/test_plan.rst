@@ -882,3 +882,54 @@ also run ``perf-batch-d2`` and ``latency-d2``. These print their ``FIGURE``
 lines with the count in the name and check no throughput or latency target,
 because the targets belong to the eight-unit block. Every other check of
 those tests applies at every count.
+
+The figures below were printed by these targets at the current RTL, with the
+eight-unit values from the targets of the full block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 8 units
+     - 4 units
+     - 2 units
+     - 1 unit
+   * - Dot-array issues per order-16 matrix
+     - 15
+     - 27
+     - 51
+     - 99
+   * - Batch of 64 order-16 matrices, doorbell to last record
+     - 1,777 cycles
+     - 2,331 cycles
+     - 3,824 cycles
+     - 6,863 cycles
+   * - Batch rate of order-16 solves with four right-hand sides, per 1,000
+       cycles
+     - 14.96
+     - 12.82
+     - 7.64
+     - 4.13
+   * - Worst loaded latency of the idle client, times its idle latency
+     - 1.06
+     - 1.14
+     - 1.69
+     - 2.75
+   * - Drain with factor jobs, net of memory time
+     - 3 cycles
+     - 10 cycles
+     - 12 cycles
+     - 295 cycles
+   * - Drain with order-16 solves, net of memory time
+     - 263 cycles
+     - 217 cycles
+     - 864 cycles
+     - 3,048 cycles
+   * - Drain limit of the specification
+     - 2,048 cycles
+     - 4,096 cycles
+     - 8,192 cycles
+     - 16,384 cycles
+
+``test-top-d1`` takes about 30 seconds on the simulator, about as long as
+``test-top``.
