@@ -6,6 +6,8 @@ RTL_F := $(CURDIR)/rtl/kc_chol.f
 TB_F := $(CURDIR)/dv/tb/kc_chol_tb.f
 TOP := kc_chol
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 -include tools/synth.mk
 -include dv/coverage/coverage.mk
