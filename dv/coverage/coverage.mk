@@ -8,33 +8,49 @@ COV_MODULES := $(sort $(basename $(notdir $(wildcard $(CURDIR)/dv/tests/test_kc_
 COV_RUNS := $(COV_MODULES:%=$(COV_DIR)/%)
 COV_CONFIG = $(VENV_PY) -m cocotb_tools.config
 
+# a second model with two dot units runs the modules that reach the issue passes
+COV_D2_DIR := $(COV_DIR)/d2
+COV_D2_OBJ := $(COV_D2_DIR)/obj
+COV_D2_BIN := $(COV_D2_OBJ)/kc_chol_tb
+COV_D2_MODULES := test_kc_chol test_kc_solve
+COV_D2_RUNS := $(COV_D2_MODULES:%=$(COV_D2_DIR)/%)
+
 .PHONY: coverage-runs coverage-force
 
 coverage: venv
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-runs
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_RUNS:%=%/coverage.dat)
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_RUNS:%=%/coverage.dat) \
+	  $(COV_D2_RUNS:%=%/coverage.dat)
 	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
-	@$(VENV_PY) dv/coverage/kc_coverage_report.py $(COV_DIR)/merged.dat $(COV_RUNS) \
+	@$(VENV_PY) dv/coverage/kc_coverage_report.py $(COV_DIR)/merged.dat $(COV_RUNS) $(COV_D2_RUNS) \
 	  --missed $(COV_DIR)/missed.txt
 
-coverage-runs: $(COV_RUNS:%=%/coverage.dat)
+coverage-runs: $(COV_RUNS:%=%/coverage.dat) $(COV_D2_RUNS:%=%/coverage.dat)
+
+# model in folder $(1) with the extra options $(2)
+define cov_model
+@echo "building $(1)/kc_chol_tb"
+@mkdir -p $(1)
+@libs=$$($(COV_CONFIG) --lib-dir) && \
+verilator --cc --exe --vpi --prefix Vtop --top-module kc_chol_tb -o kc_chol_tb -Mdir $(1) $(2) \
+  --assert --coverage-line --coverage-user --timescale 1ns/1ps -I$(CURDIR)/rtl \
+  --output-split 1000 --output-split-cfuncs 200 \
+  -LDFLAGS "-Wl,-rpath,$$libs -L$$libs -lcocotbvpi_verilator" \
+  $(CURDIR)/rtl/kc_lint.vlt $(CURDIR)/dv/coverage/kc_coverage.vlt \
+  $$($(COV_CONFIG) --share)/lib/verilator/verilator.cpp -F $(TB_F) \
+  > $(1)/verilate.log 2>&1 || { tail -n 40 $(1)/verilate.log; exit 1; }
+@$(MAKE) -C $(1) -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
+  > $(1)/compile.log 2>&1 || { tail -n 40 $(1)/compile.log; exit 1; }
+endef
 
 # model with coverage and assertions
 # Verilator runs every time because it skips itself when no input changed, and a date
 # comparison here misses an edit made while the previous build was reading the sources.
 $(COV_BIN): $(VENV)/.done coverage-force
-	@echo "building $(COV_BIN)"
-	@mkdir -p $(COV_DIR)
-	@libs=$$($(COV_CONFIG) --lib-dir) && \
-	verilator --cc --exe --vpi --prefix Vtop --top-module kc_chol_tb -o kc_chol_tb -Mdir $(COV_OBJ) \
-	  --assert --coverage-line --coverage-user --timescale 1ns/1ps -I$(CURDIR)/rtl \
-	  --output-split 1000 --output-split-cfuncs 200 \
-	  -LDFLAGS "-Wl,-rpath,$$libs -L$$libs -lcocotbvpi_verilator" \
-	  $(CURDIR)/rtl/kc_lint.vlt $(CURDIR)/dv/coverage/kc_coverage.vlt \
-	  $$($(COV_CONFIG) --share)/lib/verilator/verilator.cpp -F $(TB_F) \
-	  > $(COV_DIR)/verilate.log 2>&1 || { tail -n 40 $(COV_DIR)/verilate.log; exit 1; }
-	@$(MAKE) -C $(COV_OBJ) -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
-	  > $(COV_DIR)/compile.log 2>&1 || { tail -n 40 $(COV_DIR)/compile.log; exit 1; }
+	$(call cov_model,$(COV_OBJ),)
+
+$(COV_D2_BIN): $(VENV)/.done coverage-force
+	$(call cov_model,$(COV_D2_OBJ),-GNumDotUnits=2)
 
 # one cocotb module per run folder
 # inertial writes trusted, as in cocotb's own verilator flow
@@ -46,5 +62,14 @@ $(COV_DIR)/%/coverage.dat: $(COV_BIN) coverage-force
 	  PYTHONPATH=$(CURDIR)/dv/tests:$(CURDIR)/dv/model $(EXTRA_ENV) \
 	  $(COV_BIN) +verilator+coverage+file+coverage.dat > sim.log 2>&1; \
 	  status=$$?; echo "$*: $$(grep -o 'TESTS=.*SKIP=[0-9]*' sim.log)"; exit $$status
+
+$(COV_D2_DIR)/%/coverage.dat: $(COV_D2_BIN) coverage-force
+	@rm -rf $(@D) && mkdir -p $(@D) && cd $(@D) && \
+	  COCOTB_TEST_MODULES=$* COCOTB_TOPLEVEL=kc_chol_tb TOPLEVEL_LANG=verilog KC_DOT_UNITS=2 \
+	  COCOTB_TRUST_INERTIAL_WRITES=1 PYGPI_PYTHON_BIN=$(VENV_PY) \
+	  GPI_USERS="$$($(COV_CONFIG) --libpython);$$($(COV_CONFIG) --pygpi-entry-point)" \
+	  PYTHONPATH=$(CURDIR)/dv/tests:$(CURDIR)/dv/model $(EXTRA_ENV) \
+	  $(COV_D2_BIN) +verilator+coverage+file+coverage.dat > sim.log 2>&1; \
+	  status=$$?; echo "$*, two dot units: $$(grep -o 'TESTS=.*SKIP=[0-9]*' sim.log)"; exit $$status
 
 coverage-force:
