@@ -98,25 +98,6 @@ module kc_seq
     $fatal(1, "kc_seq: NumDotUnits must be 1, 2, 4 or 8, not %0d", NumDotUnits);
   end
 
-  // bank groups that hold rows col to order - 1, row r sits in bank r mod 8
-  function automatic logic [NumPasses-1:0] factor_passes(input logic [IdxW-1:0] col,
-                                                         input logic [OrderW-1:0] order);
-    factor_passes = '0;
-    for (int row = 0; row < MaxOrder; row++) begin
-      if ((IdxW'(row) >= col) && (OrderW'(row) < order)) begin
-        factor_passes[(row%NumBanks)/NumDotUnits] = 1'b1;
-      end
-    end
-  endfunction
-
-  // right-hand side k is summed in bank k
-  function automatic logic [NumPasses-1:0] solve_passes(input logic [NrhsW-1:0] nrhs);
-    solve_passes = '0;
-    for (int rhs = 0; rhs < MaxRhs; rhs++) begin
-      if (NrhsW'(rhs) < nrhs) solve_passes[rhs/NumDotUnits] = 1'b1;
-    end
-  endfunction
-
   function automatic logic [AccW-1:0] sat_acc(input logic [WideW-1:0] value);
     if (value[WideW-1:AccW-1] == '0 || value[WideW-1:AccW-1] == '1) return value[AccW-1:0];
     return value[WideW-1] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}};
@@ -400,6 +381,25 @@ module kc_seq
     assign pass_last  = '1;
     assign pass_first = '1;
   end else begin : g_passes
+    // bank groups that hold rows col to order - 1, row r sits in bank r mod 8
+    function automatic logic [NumPasses-1:0] factor_passes(input logic [IdxW-1:0] col,
+                                                           input logic [OrderW-1:0] order);
+      factor_passes = '0;
+      for (int row = 0; row < MaxOrder; row++) begin
+        if ((IdxW'(row) >= col) && (OrderW'(row) < order)) begin
+          factor_passes[(row%NumBanks)/NumDotUnits] = 1'b1;
+        end
+      end
+    endfunction
+
+    // right-hand side k is summed in bank k
+    function automatic logic [NumPasses-1:0] solve_passes(input logic [NrhsW-1:0] nrhs);
+      solve_passes = '0;
+      for (int rhs = 0; rhs < MaxRhs; rhs++) begin
+        if (NrhsW'(rhs) < nrhs) solve_passes[rhs/NumDotUnits] = 1'b1;
+      end
+    endfunction
+
     logic [NumSlots-1:0][NumPasses-1:0] passes_done_q, passes_done_d;
     logic [NumSlots-1:0][NumPasses-1:0] passes_left;
 
