@@ -7,8 +7,10 @@ in each slot, and their columns are interleaved on one array of eight 16-lane
 dot units, so the 16-cycle dependency chain of one column is hidden by the
 other slots. The block has one clock and one reset, a 32-bit APB
 subordinate for its registers and one 256-bit AXI4 manager for descriptors,
-matrices, results and completion records. The slot count and dot-unit count
-are package parameters of ``kc_pkg``.
+matrices, results and completion records. The slot count is a package
+parameter of ``kc_pkg``. The dot-unit count is the ``NumDotUnits`` parameter of
+``kc_chol``, 8 in the shipped block and 4, 2 or 1 in the routing
+configuration, where each column is issued in several passes.
 
 .. code-block:: text
 
@@ -75,7 +77,8 @@ Units
      - Per-slot column scoreboard, weighted issue arbiter, pivot compare, scale
        commands, line capture and writeback beats, slot release
    * - ``kc_dot_array``
-     - Eight 16-lane dot units, residual buffer, 16 scale lanes, pivot finish
+     - Eight 16-lane dot units (fewer in a reduced build), residual buffer, 16
+       scale lanes, pivot finish
    * - ``kc_rsqrt``
      - Reciprocal square root and square root, one pivot per cycle
 
