@@ -38,6 +38,11 @@ $(VENV)/.done: dv/requirements.txt
 lint:
 	verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(RTL_F) --top-module $(TOP)
 	slang -q -Irtl -F $(RTL_F) --top $(TOP)
+	@for count in 4 2 1; do \
+	  echo "lint with $$count dot units"; \
+	  verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(RTL_F) --top-module $(TOP) -GNumDotUnits=$$count || exit 1; \
+	  slang -q -Irtl -F $(RTL_F) --top $(TOP) -G NumDotUnits=$$count || exit 1; \
+	done
 	@command -v verible-verilog-format > /dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
 	@status=0; for file in rtl/*.sv rtl/*.svh; do \
 	  verible-verilog-format --verify $$file || { echo "not formatted: $$file"; status=1; }; \

@@ -266,7 +266,11 @@ into the residual buffer. ``res_ready`` is sent with the last pass of the
 column alone, so the column is scaled once, after all of its passes, and the
 scoreboard counts it as written only after that scale. The writeback line
 that an issue captures is taken by the first pass. The results are the same
-for every D, and only the timing changes.
+for every D, and only the timing changes. The last column of a matrix is
+never issued in any build, because it is scaled from its root alone. A column
+whose passes take longer than its root can lengthen the column chain, so the
+16-cycle chain holds for eight units, and a one-unit build stretches it to
+about 19 cycles in columns with six or more passes.
 
 The single read port bounds the rate of a batch. An order-16 factor needs
 the issue passes below and one final capture read, and these take one

@@ -8,7 +8,9 @@ the plan added the cases from R-14 on. The table keeps each fault, its
 severity, the fix now in the design, and the test or run that covers it. Entries R-20 and
 R-21 were found by the measured targets after the design was built. The
 changed design (the solve opcode, the deeper prefetch queue and the line
-writes) was reviewed again in the same way, which gave R-22 on.
+writes) was reviewed again in the same way, which gave R-22 to R-25. The issue
+passes of a reduced dot-unit count were reviewed the same way and gave R-26
+on.
 
 .. list-table::
    :header-rows: 1
@@ -160,9 +162,11 @@ writes) was reviewed again in the same way, which gave R-22 on.
      - A reduced layout with four dot units has no schedule for a column of 16
        rows, and eight slots alone exceed 40,000 flip-flops.
      - medium
-     - Not built yet. The layout plan must define several issue passes per
-       column for fewer units, or route unit by unit.
-     - Release layout, not run.
+     - The top takes a dot-unit count of 8, 4, 2 or 1, and a column is issued
+       in one pass per group of banks that holds a needed row. The layout
+       uses a reduced count (see the README, section "Layout").
+     - ``make test-top-d1``, ``test-top-d2``, ``test-top-d4``,
+       ``test-clients-d2`` and ``test-solve-d2``, and ``make pnr``.
    * - R-20
      - One descriptor read of about four entries in flight per client, with
        a round trip of about 115 cycles, fed about one matrix every 29 cycles
@@ -193,8 +197,8 @@ writes) was reviewed again in the same way, which gave R-22 on.
      - medium
      - The bound is stated per job in a slot, and the drain time is stated to
        grow with the number of dispatched jobs.
-     - ``test_drain_time`` (``make test-clients``), factor jobs only. Solve
-       jobs in the drain test are not run yet.
+     - ``test_drain_time`` and ``test_drain_time_solve`` (``make
+       test-clients``).
    * - R-24
      - The specification left open whether ``SAT`` counts clips in rows that
        a ``NOT_PD`` job never returns, which L writes are made, what a
@@ -210,3 +214,57 @@ writes) was reviewed again in the same way, which gave R-22 on.
      - low
      - Described in the architecture, section "Solve".
      - ``make test-solve``.
+   * - R-26
+     - With one dot unit, a weight-1 client disabled while two order-16 solves
+       with four right-hand sides hold its slots needs about 232 grants per
+       job and about 3,300 cycles to release them, against a flat bound of
+       2,048 cycles.
+     - medium
+     - The specification states the bound as 16,384 / D cycles per job in a
+       slot for a build with D dot units, which is 2,048 at eight.
+     - ``test_drain_time`` and ``test_drain_time_solve`` at each count
+       (``make test-clients-d2``, and by hand at 1 and 4).
+   * - R-27
+     - At eight units every pass is both first and last and no group is
+       skipped, so a pass-logic fault (for example the pivot lookahead sent
+       with the wrong group at two units) passes every eight-unit test and
+       would be routed and proved equivalent.
+     - medium
+     - The top-level, four-client and solve suites also run at reduced
+       counts against the same model, coverage is measured on a two-unit
+       model as well, and the pass-logic mutants run at two units.
+     - ``make test`` (the ``-d1``, ``-d2`` and ``-d4`` targets), ``make
+       coverage`` and mutants m35 to m40.
+   * - R-28
+     - Read literally, the needed-row rule gives the last column one pass, so
+       an order-1 matrix would issue for a row that does not exist and an
+       order-16 matrix would take 16 issues at eight units.
+     - low
+     - The last column is never issued. It is scaled from its root alone, as
+       in the eight-unit design.
+     - ``seq_passes_left_a`` and ``test_every_order`` at every count.
+   * - R-29
+     - At one unit the last pass of a column with six or more passes arrives
+       after the root, so the 16-cycle column chain grows to 17 to 19 cycles.
+     - low
+     - The 16-cycle chain and the latency table are stated for eight units.
+       Reduced builds carry no throughput or latency target.
+     - ``make perf-batch`` and ``make latency``, which print the two-unit
+       figures.
+   * - R-30
+     - The scheduler charges ``n - 1`` issues per factor job while the
+       arbiter charges every pass, so the two accounts differ at reduced
+       counts.
+     - low
+     - The specification keeps the scheduler's job cost for every count and
+       counts the issue shares in passes. The fairness target applies to the
+       eight-unit block.
+     - ``make fairness``.
+   * - R-31
+     - The pass field cannot take its width from a top-level parameter, and a
+       group index of ``log2(8 / D)`` bits is empty at eight units.
+     - low
+     - The pass field is sized for eight groups in ``kc_pkg``, and the
+       sequencer and the dot array refuse any count other than 8, 4, 2 or 1
+       at elaboration.
+     - ``make lint`` at every count.
