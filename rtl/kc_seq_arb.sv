@@ -176,6 +176,11 @@ module kc_seq_arb
     end
   end
 
+  // a slot waits exactly while its age runs
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_wait_check
+    `KC_ASSERT(arb_age_waiting_a, waiting_q[slot] == (age_q[slot] != '0))
+  end
+
   `KC_COVER(arb_aged_grant_c, grant_valid_o && aged_grant)
   `KC_COVER(arb_new_round_c, grant_valid_o && new_round && client_request != '0)
 
