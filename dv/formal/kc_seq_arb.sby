@@ -3,10 +3,10 @@ prove
 
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000

@@ -1,7 +1,7 @@
 module kc_seq_arb_formal
   import kc_pkg::*;
 #(
-    parameter int unsigned ActiveSlots = 4,
+    parameter int unsigned ActiveSlots = NumSlots,
     parameter int unsigned Bound = IssueAgeLimit + ActiveSlots,
     localparam int unsigned WaitW = $clog2(Bound + 1)
 ) (
@@ -114,6 +114,18 @@ module kc_seq_arb_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) !aged_any || grant_oldest);
   arb_rank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok == '1);
+  // the harness and the arbiter agree on who waits
+  logic [NumSlots-1:0] wait_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      wait_ok[slot] = (pending_q[slot] == dut.waiting_q[slot]) &&
+          (pending_q[slot] == (wait_q[slot] != '0));
+    end
+  end
+
+  arb_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok == '1);
   arb_grant_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overdue == '0);
 
