@@ -25,6 +25,7 @@ module kc_seq_formal
 
   typedef struct packed {
     logic valid;
+    logic factor;
     logic [SlotW-1:0] slot;
     logic [IdxW-1:0] col;
     logic [OrderW-1:0] order;
@@ -49,6 +50,7 @@ module kc_seq_formal
   kc_slot_done_t slot_done;
 
   logic res_ready_valid, pivot_valid, root_valid, col_done_valid;
+  logic issue_factor, scale_factor, res_factor, col_done_factor;
   kc_res_ready_t res_ready;
   kc_pivot_t pivot;
   kc_root_t root;
@@ -107,18 +109,25 @@ module kc_seq_formal
       for (int i = 0; i < PivotLatency; i++) pivot_pipe_q[i] <= '0;
       for (int i = 0; i < RootLatency; i++) root_pipe_q[i] <= '0;
     end else begin
-      res_pipe_q[0] <= '{issue_valid, issue.slot, issue.col, issue.order};
+      res_pipe_q[0] <= '{issue_valid, issue_factor, issue.slot, issue.col, issue.order};
       for (int i = 1; i < ResLatency; i++) res_pipe_q[i] <= res_pipe_q[i-1];
-      scale_pipe_q[0] <= '{scale_valid, scale.slot, scale.col, scale.order};
+      scale_pipe_q[0] <= '{scale_valid, scale_factor, scale.slot, scale.col, scale.order};
       for (int i = 1; i < ScaleLatency; i++) scale_pipe_q[i] <= scale_pipe_q[i-1];
       pivot_pipe_q[0] <= scale_pipe_q[ScaleLatency-1];
       pivot_pipe_q[0].valid <= scale_pipe_q[ScaleLatency-1].valid &&
+          scale_pipe_q[ScaleLatency-1].factor &&
           (OrderW'(scale_pipe_q[ScaleLatency-1].col) + OrderW'(1) < scale_pipe_q[ScaleLatency-1].order);
       for (int i = 1; i < PivotLatency; i++) pivot_pipe_q[i] <= pivot_pipe_q[i-1];
-      root_pipe_q[0] <= '{root_req_valid, root_req.slot, root_req.col, '0};
+      root_pipe_q[0] <= '{root_req_valid, 1'b1, root_req.slot, root_req.col, '0};
       for (int i = 1; i < RootLatency; i++) root_pipe_q[i] <= root_pipe_q[i-1];
     end
   end
+
+  // solve steps use the same pipes without a pivot
+  assign issue_factor = issue_valid && (issue.step == StepFactor);
+  assign scale_factor = scale_valid && (scale.step == StepFactor);
+  assign res_factor = res_ready_valid && res_pipe_q[ResLatency-1].factor;
+  assign col_done_factor = col_done_valid && scale_pipe_q[ScaleLatency-1].factor;
 
   assign res_ready_valid = res_pipe_q[ResLatency-1].valid;
   assign res_ready.slot = res_pipe_q[ResLatency-1].slot;
@@ -201,10 +210,10 @@ module kc_seq_formal
         root_out_q[root_req.slot] <= 1'b1;
       end
       if (root_valid) root_out_q[root.slot] <= 1'b0;
-      if (issue_valid) issued_q[issue.slot][issue.col] <= 1'b1;
-      if (res_ready_valid) res_q[res_ready.slot][res_ready.col] <= 1'b1;
-      if (scale_valid) scaled_q[scale.slot][scale.col] <= 1'b1;
-      if (col_done_valid) written_q[col_done.slot][col_done.col] <= 1'b1;
+      if (issue_factor) issued_q[issue.slot][issue.col] <= 1'b1;
+      if (res_factor) res_q[res_ready.slot][res_ready.col] <= 1'b1;
+      if (scale_factor) scaled_q[scale.slot][scale.col] <= 1'b1;
+      if (col_done_factor) written_q[col_done.slot][col_done.col] <= 1'b1;
       if (pivot_valid) pivot_q[pivot.slot][pivot.col] <= 1'b1;
       if (start_fire) begin
         busy_q[slot_start_i.slot] <= 1'b1;
@@ -264,25 +273,25 @@ module kc_seq_formal
 
   seq_issue_after_prev_col_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issue_valid || (issue.col == '0) || written_q[issue.slot][issue.col-IdxW'(1)]);
+      !issue_factor || (issue.col == '0) || written_q[issue.slot][issue.col-IdxW'(1)]);
   seq_issue_pivot_passed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issue_valid || passed_q[issue.slot][issue.col]);
+      !issue_factor || passed_q[issue.slot][issue.col]);
   seq_issue_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !issue_valid || (busy_q[issue.slot] && !issued_q[issue.slot][issue.col] &&
+      !issue_factor || (busy_q[issue.slot] && !issued_q[issue.slot][issue.col] &&
                        (OrderW'(issue.col) + OrderW'(1) < order_q[issue.slot])));
   seq_scale_after_res_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scale_valid || issue_last || res_q[scale.slot][scale.col]);
+      !scale_factor || issue_last || res_q[scale.slot][scale.col]);
   seq_scale_root_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scale_valid || (!root_out_q[scale.slot] && passed_q[scale.slot][scale.col] &&
+      !scale_factor || (!root_out_q[scale.slot] && passed_q[scale.slot][scale.col] &&
                        (root_col_q[scale.slot] == scale.col) &&
                        (root_recip_q[scale.slot] == scale.recip)));
   seq_scale_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scale_valid || (busy_q[scale.slot] && !scaled_q[scale.slot][scale.col] &&
+      !scale_factor || (busy_q[scale.slot] && !scaled_q[scale.slot][scale.col] &&
                        (scale.order == order_q[scale.slot])));
   seq_root_no_overlap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
