@@ -659,6 +659,91 @@ module kc_sched
   `KC_ASSERT(xfer_req_known_a, xfer_req_valid_o |-> !$isunknown(xfer_req_o))
   `KC_ASSERT(rec_req_known_a, rec_req_valid_o |-> !$isunknown(rec_req_o))
 
+`ifndef SYNTHESIS
+  // tags held by queues, frames and bound slots
+  logic [NumTags-1:0] chk_queued_q;
+  logic [NumFrames-1:0] chk_frame_waiting;
+  logic [NumFrames-1:0] chk_frame_tag_ok;
+  logic [NumSlots-1:0] chk_slot_bound;
+  logic [NumSlots-1:0] chk_slot_tag_ok;
+  logic chk_frame_order_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_queued_q <= '0;
+    end else begin
+      if (record_load) chk_queued_q[record_tag] <= 1'b0;
+      if (dispatch) chk_queued_q[alloc_tag] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NumFrames; f++) begin
+      chk_frame_waiting[f] = (frame_state_q[f] == FrameLoading) ||
+          (frame_state_q[f] == FrameLoaded) || (xfer_valid_q && (xfer_q.frame == FrameW'(f)));
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      chk_slot_bound[s] = !slot_free_q[s] && !(xfer_valid_q && (xfer_q.slot == SlotW'(s)));
+    end
+
+    for (int f = 0; f < NumFrames; f++) begin
+      logic [TagW-1:0] tag;
+      tag = frame_job_q[f].tag;
+      chk_frame_tag_ok[f] = !chk_frame_waiting[f] || ((tag < TagW'(NumTags)) &&
+          !tag_free_q[tag] && !early_q[tag] && !slot_seen_q[tag]);
+      for (int g = 0; g < NumFrames; g++) begin
+        if (g != f && chk_frame_waiting[f] && chk_frame_waiting[g] &&
+            (frame_job_q[g].tag == tag)) begin
+          chk_frame_tag_ok[f] = 1'b0;
+        end
+      end
+      for (int s = 0; s < NumSlots; s++) begin
+        if (chk_frame_waiting[f] && chk_slot_bound[s] && (slot_tag_q[s] == tag)) begin
+          chk_frame_tag_ok[f] = 1'b0;
+        end
+      end
+    end
+
+    for (int s = 0; s < NumSlots; s++) begin
+      chk_slot_tag_ok[s] = !chk_slot_bound[s] || ((slot_tag_q[s] < TagW'(NumTags)) &&
+          !tag_free_q[slot_tag_q[s]] && !early_q[slot_tag_q[s]] && !slot_seen_q[slot_tag_q[s]]);
+      for (int t = 0; t < NumSlots; t++) begin
+        if (t != s && chk_slot_bound[s] && chk_slot_bound[t] && (slot_tag_q[t] == slot_tag_q[s])) begin
+          chk_slot_tag_ok[s] = 1'b0;
+        end
+      end
+    end
+
+    chk_frame_order_ok = 1'b1;
+    for (int f = 0; f < NumFrames; f++) begin
+      if (loaded[f] && older_q[f][f]) chk_frame_order_ok = 1'b0;
+      for (int g = 0; g < NumFrames; g++) begin
+        if (g != f && loaded[f] && loaded[g]) begin
+          if (older_q[f][g] == older_q[g][f]) chk_frame_order_ok = 1'b0;
+          for (int h = 0; h < NumFrames; h++) begin
+            if (h != f && h != g && loaded[h] && older_q[f][g] && older_q[g][h] && !older_q[f][h]) begin
+              chk_frame_order_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ownership invariants
+  `KC_ASSERT(tag_queued_once_a, dispatch |-> !chk_queued_q[alloc_tag])
+  `KC_ASSERT(tag_queued_held_a, record_load |-> chk_queued_q[record_tag] && !tag_free_q[record_tag])
+  `KC_ASSERT(
+      load_req_frame_a,
+      load_req_valid_o |-> frame_state_q[load_req_o.frame] == FrameLoading && frame_job_q[load_req_o.frame].tag == load_req_o.tag)
+  `KC_ASSERT(
+      xfer_req_frame_a,
+      xfer_req_valid_o |-> frame_state_q[xfer_req_o.frame] == FrameMoving && frame_job_q[xfer_req_o.frame].tag == xfer_req_o.tag)
+  `KC_ASSERT(frame_tag_live_a, chk_frame_tag_ok == '1)
+  `KC_ASSERT(slot_tag_live_a, chk_slot_tag_ok == '1)
+  `KC_ASSERT(frame_order_a, chk_frame_order_ok)
+`endif
+
   `KC_COVER(refill_c, refill)
   `KC_COVER(urgent_dispatch_c, dispatch && (|urgent))
   `KC_COVER(slot_reuse_c, slot_done_valid_i && bind_go && bind_slot == slot_done_i.slot)
