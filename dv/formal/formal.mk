@@ -2,15 +2,32 @@ FORMAL_SRC := $(CURDIR)/dv/formal
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 540
-FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.bmc kc_seq.bmc
+FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.small kc_sched.bmc \
+  kc_seq.bmc
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# the scheduler's unbounded proof runs on a copy of the package with fewer tags and frames
+FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/kc_pkg.sv
+FORMAL_SMALL_SIZES := NumTags=12 MaxTagsPerClient=8 NumFrames=4
+export FORMAL_SMALL_PKG
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(FORMAL_SMALL_PKG)
 
 formal:
 	@mkdir -p $(FORMAL_DIR) && rm -f $(FORMAL_DIR)/*.result
 	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 	@! grep -L ' PASS ' $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS))) | grep -q .
+
+$(FORMAL_SMALL_PKG): $(CURDIR)/rtl/kc_pkg.sv
+	@mkdir -p $(dir $@) && cp $< $@.tmp
+	@for size in $(FORMAL_SMALL_SIZES); do \
+	  name=$${size%%=*}; value=$${size#*=}; \
+	  grep -q "int unsigned $$name = [0-9]*;" $@.tmp || { echo "formal: no $$name in kc_pkg.sv"; exit 1; }; \
+	  sed -i "s/\(int unsigned $$name = \)[0-9]*;/\1$$value;/" $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+formal-kc_sched.small: $(FORMAL_SMALL_PKG)
 
 # a proof name is the .sby file, then the task after a dot
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:

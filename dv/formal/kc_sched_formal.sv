@@ -174,6 +174,201 @@ module kc_sched_formal
   sched_slot_books_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_books_ok == '1);
 
+  // queue contents read from the scheduler
+  localparam int unsigned LoadDepth = 2;
+  localparam int unsigned OrderDepth = MaxTagsPerClient;
+  localparam int unsigned FreeW = $clog2(NumTags + 1);
+
+  kc_load_req_t [LoadDepth-1:0] load_entry;
+  logic [LoadDepth-1:0] load_live;
+  logic [NumClients-1:0][OrderDepth-1:0][TagW-1:0] order_entry;
+  logic [NumClients-1:0][OrderDepth-1:0] order_live;
+  logic [NumClients:0] queue_ptr_ok;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_order_view
+    always_comb begin
+      int unsigned offset;
+      for (int p = 0; p < OrderDepth; p++) begin
+        order_entry[c][p] = dut.g_order[c].u_order.mem_q[p];
+        offset = (p >= int'(dut.g_order[c].u_order.rd_ptr_q)) ?
+            p - int'(dut.g_order[c].u_order.rd_ptr_q) :
+            p + OrderDepth - int'(dut.g_order[c].u_order.rd_ptr_q);
+        order_live[c][p] = offset < int'(dut.g_order[c].u_order.count_q);
+      end
+      queue_ptr_ok[c] = (dut.g_order[c].u_order.count_q <= 6'(OrderDepth)) &&
+          (int'(dut.g_order[c].u_order.rd_ptr_q) < OrderDepth) &&
+          (int'(dut.g_order[c].u_order.wr_ptr_q) < OrderDepth) &&
+          (int'(dut.g_order[c].u_order.wr_ptr_q) ==
+           ((int'(dut.g_order[c].u_order.rd_ptr_q) + int'(dut.g_order[c].u_order.count_q)) %
+            OrderDepth));
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LoadDepth; p++) begin
+      load_entry[p] = dut.u_load_queue.mem_q[p];
+      load_live[p] = (p == int'(dut.u_load_queue.rd_ptr_q)) ? (dut.u_load_queue.count_q != '0) :
+          (dut.u_load_queue.count_q == 2'(LoadDepth));
+    end
+    queue_ptr_ok[NumClients] = (dut.u_load_queue.count_q <= 2'(LoadDepth)) &&
+        (int'(dut.u_load_queue.wr_ptr_q) ==
+         ((int'(dut.u_load_queue.rd_ptr_q) + int'(dut.u_load_queue.count_q)) % LoadDepth));
+  end
+
+  // a tag waits in at most one order queue entry or the record register, and is held there
+  logic [NumTags-1:0] tag_seen, tag_twice;
+  logic [NumTags-1:0] tag_queue_ok;
+  logic [FreeW-1:0] free_total;
+  logic tag_range_ok;
+
+  always_comb begin
+    free_total = '0;
+    for (int tag = 0; tag < NumTags; tag++) begin
+      logic match;
+      free_total = free_total + FreeW'(dut.tag_free_q[tag]);
+      tag_seen[tag] = rec_req_valid && (dut.rec_tag_q == TagW'(tag));
+      tag_twice[tag] = 1'b0;
+      for (int c = 0; c < NumClients; c++) begin
+        for (int p = 0; p < OrderDepth; p++) begin
+          match = order_live[c][p] && (order_entry[c][p] == TagW'(tag));
+          tag_twice[tag] = tag_twice[tag] || (tag_seen[tag] && match);
+          tag_seen[tag] = tag_seen[tag] || match;
+        end
+      end
+      tag_queue_ok[tag] = !tag_twice[tag] && !(tag_seen[tag] && dut.tag_free_q[tag]);
+    end
+
+    // tag numbers past the table never enter a queue, frame or slot
+    tag_range_ok = !rec_req_valid || (dut.rec_tag_q < TagW'(NumTags));
+    for (int c = 0; c < NumClients; c++) begin
+      for (int p = 0; p < OrderDepth; p++) begin
+        if (order_live[c][p] && (order_entry[c][p] >= TagW'(NumTags))) tag_range_ok = 1'b0;
+      end
+    end
+    for (int frame = 0; frame < NumFrames; frame++) begin
+      if ((dut.frame_state_q[frame] != 2'(Free)) && (dut.frame_job_q[frame].tag >= TagW'(NumTags)))
+        tag_range_ok = 1'b0;
+    end
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (slot_bound_q[slot] && (slot_tag_q[slot] >= TagW'(NumTags))) tag_range_ok = 1'b0;
+    end
+  end
+
+  // frames and slots that hold a tag before its slot is released
+  logic [NumFrames-1:0] frame_early, frame_queued, frame_moving, frame_state_ok, frame_tag_ok;
+  logic [NumSlots-1:0] slot_state_ok;
+  logic [TagW-1:0] job_tag[NumFrames];
+  logic xfer_ok, load_queue_ok, frame_order_ok;
+
+  always_comb begin
+    for (int frame = 0; frame < NumFrames; frame++) begin
+      job_tag[frame] = dut.frame_job_q[frame].tag;
+      frame_queued[frame] = 1'b0;
+      for (int p = 0; p < LoadDepth; p++) begin
+        if (load_live[p] && (load_entry[p].frame == FrameW'(frame))) frame_queued[frame] = 1'b1;
+      end
+      frame_moving[frame] = xfer_req_valid && (xfer_req.frame == FrameW'(frame));
+      frame_early[frame] = (dut.frame_state_q[frame] == 2'(Loading)) ||
+          (dut.frame_state_q[frame] == 2'(Loaded)) || frame_moving[frame];
+      case (dut.frame_state_q[frame])
+        2'(Free):
+        frame_state_ok[frame] = (frame_q[frame] == Free) && !frame_queued[frame] &&
+            !frame_moving[frame];
+        2'(Loading):
+        frame_state_ok[frame] = frame_queued[frame] ? (frame_q[frame] == Free) :
+            ((frame_q[frame] == Loading) && (frame_tag_q[frame] == job_tag[frame]));
+        2'(Loaded):
+        frame_state_ok[frame] = (frame_q[frame] == Loaded) && !frame_queued[frame] &&
+            !frame_moving[frame] && (frame_tag_q[frame] == job_tag[frame]);
+        default:
+        frame_state_ok[frame] = !frame_queued[frame] && (frame_moving[frame] ?
+            ((frame_q[frame] == Loaded) && (frame_tag_q[frame] == job_tag[frame])) :
+            (frame_q[frame] == Moving));
+      endcase
+      frame_tag_ok[frame] = !frame_early[frame] || (!dut.tag_free_q[job_tag[frame]] &&
+          !dut.early_q[job_tag[frame]] && !dut.slot_seen_q[job_tag[frame]]);
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (frame_early[frame] && slot_bound_q[slot] && (slot_tag_q[slot] == job_tag[frame])) begin
+          frame_tag_ok[frame] = 1'b0;
+        end
+      end
+      for (int other = 0; other < NumFrames; other++) begin
+        if (other != frame && frame_early[frame] && frame_early[other] &&
+            (job_tag[other] == job_tag[frame])) begin
+          frame_tag_ok[frame] = 1'b0;
+        end
+      end
+    end
+
+    load_queue_ok = !(load_live == '1 && (load_entry[0].frame == load_entry[1].frame));
+    for (int p = 0; p < LoadDepth; p++) begin
+      if (load_live[p] && ((dut.frame_state_q[load_entry[p].frame] != 2'(Loading)) ||
+                           (job_tag[load_entry[p].frame] != load_entry[p].tag))) begin
+        load_queue_ok = 1'b0;
+      end
+    end
+
+    xfer_ok = !xfer_req_valid || ((dut.frame_state_q[xfer_req.frame] == 2'(Moving)) &&
+        (job_tag[xfer_req.frame] == xfer_req.tag) && !dut.slot_free_q[xfer_req.slot] &&
+        !slot_bound_q[xfer_req.slot]);
+
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_state_ok[slot] = dut.slot_free_q[slot] ||
+          (slot_bound_q[slot] != (xfer_req_valid && (xfer_req.slot == SlotW'(slot))));
+      if (slot_bound_q[slot] && (dut.tag_free_q[slot_tag_q[slot]] ||
+                                 dut.early_q[slot_tag_q[slot]] ||
+                                 dut.slot_seen_q[slot_tag_q[slot]])) begin
+        slot_state_ok[slot] = 1'b0;
+      end
+      for (int other = 0; other < NumSlots; other++) begin
+        if (other != slot && slot_bound_q[slot] && slot_bound_q[other] &&
+            (slot_tag_q[other] == slot_tag_q[slot])) begin
+          slot_state_ok[slot] = 1'b0;
+        end
+      end
+    end
+
+    // loaded frames are ranked by their wait, so exactly one is the oldest
+    frame_order_ok = 1'b1;
+    for (int frame = 0; frame < NumFrames; frame++) begin
+      if (dut.loaded[frame] && dut.older_q[frame][frame]) frame_order_ok = 1'b0;
+      for (int other = 0; other < NumFrames; other++) begin
+        if (other != frame && dut.loaded[frame] && dut.loaded[other]) begin
+          if (dut.older_q[frame][other] == dut.older_q[other][frame]) frame_order_ok = 1'b0;
+          for (int third = 0; third < NumFrames; third++) begin
+            if (third != frame && third != other && dut.loaded[third] &&
+                dut.older_q[frame][other] && dut.older_q[other][third] &&
+                !dut.older_q[frame][third]) begin
+              frame_order_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  sched_queue_ptr_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ptr_ok == '1);
+  sched_free_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_total == dut.free_count_q) && (tag_held_q == ~dut.tag_free_q));
+  sched_tag_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_queue_ok == '1) && tag_range_ok);
+  sched_record_complete_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_req_valid || dut.complete[dut.rec_tag_q]);
+  sched_load_queue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_queue_ok);
+  sched_frame_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_state_ok == '1);
+  sched_frame_tag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tag_ok == '1);
+  sched_xfer_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_ok);
+  sched_slot_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_state_ok == '1);
+  sched_frame_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_order_ok);
+
   sched_slot_reuse_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       xfer_fire && slot_done_valid_i && (xfer_req.slot == slot_done_i.slot));
