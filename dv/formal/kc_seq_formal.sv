@@ -1,6 +1,7 @@
 module kc_seq_formal
   import kc_pkg::*;
 #(
+    parameter int unsigned NumDotUnits  = NumDot,
     parameter int unsigned ActiveSlots  = 4,
     parameter int unsigned MaxJobOrder  = 3,
     parameter int unsigned ResLatency   = 2,
@@ -56,7 +57,9 @@ module kc_seq_formal
   kc_root_t root;
   kc_col_done_t col_done;
 
-  kc_seq dut (
+  kc_seq #(
+      .NumDotUnits(NumDotUnits)
+  ) dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
@@ -96,7 +99,7 @@ module kc_seq_formal
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
 
-  // dot array and square root as fixed-latency pipes
+  // dot array and square root as fixed-latency pipes, residuals after the last pass of a column
   flight_t res_pipe_q  [  ResLatency];
   flight_t scale_pipe_q[ScaleLatency];
   flight_t pivot_pipe_q[PivotLatency];
@@ -109,7 +112,7 @@ module kc_seq_formal
       for (int i = 0; i < PivotLatency; i++) pivot_pipe_q[i] <= '0;
       for (int i = 0; i < RootLatency; i++) root_pipe_q[i] <= '0;
     end else begin
-      res_pipe_q[0] <= '{issue_valid, issue_factor, issue.slot, issue.col, issue.order};
+      res_pipe_q[0] <= '{issue_valid && issue.last, issue_factor, issue.slot, issue.col, issue.order};
       for (int i = 1; i < ResLatency; i++) res_pipe_q[i] <= res_pipe_q[i-1];
       scale_pipe_q[0] <= '{scale_valid, scale_factor, scale.slot, scale.col, scale.order};
       for (int i = 1; i < ScaleLatency; i++) scale_pipe_q[i] <= scale_pipe_q[i-1];
@@ -210,7 +213,7 @@ module kc_seq_formal
         root_out_q[root_req.slot] <= 1'b1;
       end
       if (root_valid) root_out_q[root.slot] <= 1'b0;
-      if (issue_factor) issued_q[issue.slot][issue.col] <= 1'b1;
+      if (issue_factor && issue.last) issued_q[issue.slot][issue.col] <= 1'b1;
       if (res_factor) res_q[res_ready.slot][res_ready.col] <= 1'b1;
       if (scale_factor) scaled_q[scale.slot][scale.col] <= 1'b1;
       if (col_done_factor) written_q[col_done.slot][col_done.col] <= 1'b1;
@@ -268,8 +271,8 @@ module kc_seq_formal
     end
   end
 
-  logic issue_last;
-  assign issue_last = OrderW'(scale.col) + OrderW'(1) == scale.order;
+  logic scale_last_col;
+  assign scale_last_col = OrderW'(scale.col) + OrderW'(1) == scale.order;
 
   seq_issue_after_prev_col_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -283,7 +286,7 @@ module kc_seq_formal
                        (OrderW'(issue.col) + OrderW'(1) < order_q[issue.slot])));
   seq_scale_after_res_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !scale_factor || issue_last || res_q[scale.slot][scale.col]);
+      !scale_factor || scale_last_col || res_q[scale.slot][scale.col]);
   seq_scale_root_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !scale_factor || (!root_out_q[scale.slot] && passed_q[scale.slot][scale.col] &&
