@@ -15,7 +15,9 @@ cover: depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang kc_pkg.sv kc_fifo.sv kc_sched.sv kc_sched_formal.sv --top kc_sched_formal --unroll-limit 20000
+small: read_slang kc_pkg.sv kc_fifo.sv kc_sched.sv kc_sched_formal.sv --top kc_sched_formal --unroll-limit 20000
+bmc: read_slang kc_pkg.sv kc_fifo.sv kc_sched.sv kc_sched_formal.sv --top kc_sched_formal --unroll-limit 20000 -G Invariants=0
+cover: read_slang kc_pkg.sv kc_fifo.sv kc_sched.sv kc_sched_formal.sv --top kc_sched_formal --unroll-limit 20000 -G Invariants=0
 prep -top kc_sched_formal
 
 [files]

@@ -1,6 +1,8 @@
 module kc_sched_formal
   import kc_pkg::*;
-(
+#(
+    parameter bit Invariants = 1'b1
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input kc_client_cfg_t [NumClients-1:0] cfg_i,
@@ -347,27 +349,30 @@ module kc_sched_formal
     end
   end
 
-  sched_queue_ptr_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ptr_ok == '1);
-  sched_free_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (free_total == dut.free_count_q) && (tag_held_q == ~dut.tag_free_q));
-  sched_tag_queued_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_queue_ok == '1) && tag_range_ok);
-  sched_record_complete_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_req_valid || dut.complete[dut.rec_tag_q]);
-  sched_load_queue_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_queue_ok);
-  sched_frame_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_state_ok == '1);
-  sched_frame_tag_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tag_ok == '1);
-  sched_xfer_pending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_ok);
-  sched_slot_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_state_ok == '1);
-  sched_frame_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_order_ok);
+  // the full-size bounded run leaves these to the unbounded proof
+  if (Invariants) begin : g_invariants
+    sched_queue_ptr_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ptr_ok == '1);
+    sched_free_count_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (free_total == dut.free_count_q) && (tag_held_q == ~dut.tag_free_q));
+    sched_tag_queued_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_queue_ok == '1) && tag_range_ok);
+    sched_record_complete_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_req_valid || dut.complete[dut.rec_tag_q]);
+    sched_load_queue_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) load_queue_ok);
+    sched_frame_state_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) frame_state_ok == '1);
+    sched_frame_tag_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tag_ok == '1);
+    sched_xfer_pending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_ok);
+    sched_slot_state_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_state_ok == '1);
+    sched_frame_order_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) frame_order_ok);
+  end
 
   sched_slot_reuse_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
