@@ -8,12 +8,18 @@ $(if $(filter $(1),$(DOT_COUNTS)),,$(error no build with $(1) dot units, only $(
 endef
 
 # the top parameter and the count the tests expect
-test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: SIM_ARGS += $(call sim_param,NumDotUnits,$*)
-test-top-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: export KC_DOT_UNITS = $*
+test-top-d% test-random-init-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: SIM_ARGS += $(call sim_param,NumDotUnits,$*)
+test-top-d% test-random-init-d% test-clients-d% test-solve-d% perf-batch-d% latency-d%: export KC_DOT_UNITS = $*
 
 test-top-d%: venv
 	$(call at_dots,$*)
 	$(call run_top,test_kc_chol,top_d$*)
+
+# rows of skipped bank groups keep their random start value in the residual buffer
+test-random-init-d%: SIM_ARGS += $(RANDOM_INIT_ARGS)
+test-random-init-d%: venv
+	$(call at_dots,$*)
+	$(call run_top,test_kc_chol,top_random_d$*)
 
 test-clients-d%: venv
 	$(call at_dots,$*)
@@ -36,6 +42,6 @@ latency-d%: venv
 	$(call run_top,test_kc_latency,latency_d$*)
 	@grep -h "FIGURE" $(BUILD)/latency_d$*/sim.log | sed 's/.*FIGURE/FIGURE/' || true
 
-test: test-top-d2 test-clients-d2 test-solve-d2 test-top-d4 test-top-d1
+test: test-top-d2 test-clients-d2 test-solve-d2 test-top-d4 test-top-d1 test-random-init-d4
 perf-batch: perf-batch-d2
 latency: latency-d2
