@@ -1,20 +1,0 @@
-plugin -i slang
-
-read_slang -DSYNTHESIS -I rtl rtl/kc_pkg.sv rtl/kc_fifo.sv gold/kc_dma_wr.sv --top kc_dma_wr
-prep -top kc_dma_wr
-rename kc_dma_wr gold
-design -stash gold
-
-read_slang -DSYNTHESIS -I rtl rtl/kc_pkg.sv rtl/kc_fifo.sv rtl/kc_dma_wr.sv --top kc_dma_wr
-prep -top kc_dma_wr
-rename kc_dma_wr gate
-design -stash gate
-
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-async2sync
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert
