@@ -1,13 +1,15 @@
 # synthesis of kc_chol at the slow corner; netlist and reports in $(SYNTH_DIR)
 
-SYNTH_DIR ?= $(BUILD)/synth
+# dot units of the top, each count in a folder of its own
+DOTS ?= 8
+SYNTH_DIR ?= $(BUILD)/synth/dots$(DOTS)
 
 # the estimate's slack comes from note FLOW-040 in the log, the netlist's from the script
 synth:
 	mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/figures.txt
 	@start=$$(date +%s); \
-	  $(SYN_BIN) tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1; \
+	  $(SYN_BIN) tools/synth.tcl $(SYNTH_DIR) $(DOTS) > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; end=$$(date +%s); \
 	  if [ $$status -ne 0 ]; then tail -n 30 $(SYNTH_DIR)/synth.log; exit $$status; fi; \
 	  grep '^FIGURE' $(SYNTH_DIR)/synth.log > $(SYNTH_DIR)/figures.txt; \

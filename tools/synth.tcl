@@ -1,6 +1,10 @@
-# usage: gatesyn tools/synth.tcl OUT_DIR, from the repository root
+# usage: gatesyn tools/synth.tcl OUT_DIR [DOT_UNITS], from the repository root
 
 set out_dir [lindex $argv 0]
+set dot_units [lindex $argv 1]
+if {$dot_units eq ""} {
+  set dot_units 8
+}
 set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set top kc_chol
@@ -31,10 +35,10 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top $top -include rtl -define KC_RAM_MACROS $sources
+read_rtl -top $top -include rtl -define KC_RAM_MACROS -parameter NumDotUnits=$dot_units $sources
 
 set_design_rules -same_polarity
-set_thread_count 8
+set_thread_count 4
 
 # Aim 10% past the clock, because the estimate counts high-fanout buffering that the netlist does not have yet.
 set_layout_estimate -figures {derate 0.10}
@@ -58,6 +62,7 @@ set area 0.0
 foreach cell $cells {
   set area [expr {$area + [get_property $cell area]}]
 }
+puts [format "FIGURE dot_units %d" $dot_units]
 puts [format "FIGURE cells %d" [llength $cells]]
 puts [format "FIGURE area_um2 %.1f" $area]
 puts [format "FIGURE wns_ps %.1f" [worst_slack -max]]
