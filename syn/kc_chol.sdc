@@ -48,3 +48,9 @@ set_output_delay -clock $clk -min 0 [get_ports irq_o*]
 # port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
+
+# Recovery and removal at the asynchronous reset pins are not timed until the
+# clock tree is built, because the synchronized reset net has no buffer tree
+# before placement and its slack would steer repair to the wrong paths.
+# reset_timing.tcl takes this exception back at the start of the clock tree step.
+set_false_path -to [all_registers -async_pins]
