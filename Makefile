@@ -8,6 +8,7 @@ TOP := kc_chol
 
 include tools/tools.mk
 -include tools/synth.mk
+-include tools/pnr.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
