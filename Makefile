@@ -14,7 +14,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 all: lint test elab
 
@@ -32,17 +32,21 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV_PY) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-# lint
+# lint, and every rtl file as the formatter writes it
 lint:
 	verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(RTL_F) --top-module $(TOP)
 	slang -q -Irtl -F $(RTL_F) --top $(TOP)
+	@command -v verible-verilog-format > /dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
+	@status=0; for file in rtl/*.sv rtl/*.svh; do \
+	  verible-verilog-format --verify $$file || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # structural checks
 elab:
 	$(call elab_check,$(RTL_F),$(TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -50,6 +54,10 @@ test-rsqrt:
 test-dot: venv
 	$(call sim_cocotb,$(BUILD)/dot,$(CURDIR)/dv/unit/dot/tb_kc_dot_array.f,kc_dot_array,test_kc_dot_array,$(CURDIR)/dv/unit/dot:$(CURDIR)/dv/model)
 	$(VENV_PY) dv/check_results.py $(BUILD)/dot/results.xml
+
+test-arb: venv
+	$(call sim_cocotb,$(BUILD)/arb,$(CURDIR)/dv/unit/arb/tb_kc_seq_arb.f,tb_kc_seq_arb,test_kc_seq_arb,$(CURDIR)/dv/unit/arb)
+	$(VENV_PY) dv/check_results.py $(BUILD)/arb/results.xml
 
 # top-level cocotb module $(1) in build folder $(2)
 define run_top
