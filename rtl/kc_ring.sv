@@ -92,6 +92,7 @@ module kc_ring
 
   // queue
   kc_job_desc_t queue_q[DescQueueDepth];
+  kc_job_desc_t front_q, front_d;
   logic [QueuePtrW-1:0] rd_ptr_q, rd_ptr_d, wr_ptr_q, wr_ptr_d;
   logic [QueueCountW-1:0] count_q, count_d;
   logic [QueueCountW-1:0] spec_q, spec_d;
@@ -445,8 +446,21 @@ module kc_ring
     if (push) queue_q[wr_ptr_q] <= check_desc;
   end
 
+  // registered head
+  // The scheduler writes the head straight into its tag tables, so the head is taken
+  // from a flop and not through the queue's read mux. A push to the new head slot is
+  // forwarded.
+  always_comb begin
+    front_d = pop ? queue_q[rd_ptr_q+QueuePtrW'(1)] : queue_q[rd_ptr_q];
+    if (push && (wr_ptr_q == rd_ptr_d)) front_d = check_desc;
+  end
+
+  always_ff @(posedge clk_i) begin
+    front_q <= front_d;
+  end
+
   assign desc_valid_o = (count_q != '0);
-  assign desc_o = queue_q[rd_ptr_q];
+  assign desc_o = front_q;
 
   // control, halt and drain
   always_comb begin
@@ -559,6 +573,7 @@ module kc_ring
   `KC_ASSERT(ring_beat_expected_a, beat_valid_i |-> inflight_q)
   `KC_ASSERT(ring_last_reserved_a, check_valid && check_last |-> reserved_q == BurstW'(1))
   `KC_ASSERT(ring_pop_valid_a, desc_pop_i |-> desc_valid_o)
+  `KC_ASSERT(ring_front_a, desc_valid_o |-> desc_o == queue_q[rd_ptr_q])
   `KC_ASSERT(
       ring_solve_shape_a,
       push && check_desc.pre_status == StDone && check_desc.opcode == OpSolve |-> check_desc.nrhs != '0 && check_desc.nrhs <= NrhsW'(MaxRhs) && check_desc.b_addr[EntryShift-1:0] == '0)
