@@ -715,6 +715,8 @@ module kc_seq
   logic [NumSlots-1:0][IdxW-1:0] chk_pass_col_q;
   logic [NumSlots-1:0] chk_pass_factor_q;
   col_mask_t chk_need_rows, chk_pass_rows;
+  logic [NumSlots-1:0] chk_end_out_q;
+  logic [NumSlots-1:0] chk_queued_q;
 
   assign chk_issue_factor = issue_valid_o && (issue_o.step == StepFactor);
   assign chk_scale_factor = scale_valid_o && (scale_o.step == StepFactor);
@@ -750,7 +752,15 @@ module kc_seq
       chk_root_col_q <= '0;
       chk_step_out_q <= '0;
       chk_step_res_q <= '0;
+      chk_end_out_q <= '0;
+      chk_queued_q <= '0;
     end else begin
+      if (tail_go && (tail_kind == WbEnd)) chk_end_out_q[tail_slot] <= 1'b1;
+      if (end_valid) chk_end_out_q[end_slot] <= 1'b0;
+      if (queue_pop) chk_queued_q[queue_slot] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (queue_push_valid[lane]) chk_queued_q[queue_push_slot[lane]] <= 1'b1;
+      end
       if (issue_valid_o && !chk_issue_factor && issue_o.last) chk_step_out_q[issue_o.slot] <= 1'b1;
       if (col_done_valid_i && phase_q[col_done_i.slot] == PhSolve) begin
         chk_step_out_q[col_done_i.slot] <= 1'b0;
@@ -809,6 +819,131 @@ module kc_seq
     end
   end
 
+  // slot state against the column records and the work in flight
+  logic [NumSlots-1:0]
+      chk_count_ok, chk_record_ok, chk_run_ok, chk_done_ok, chk_column_ok, chk_held_ok, chk_idle_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      logic run, last, pend, root_wait;
+      logic [OrderW-1:0] written, next;
+      logic [IdxW-1:0] col;
+      col_mask_t at_col, done_cols, issued_cols, open_cols;
+      written = written_q[slot];
+      next = OrderW'(next_col_q[slot]);
+      col = written[IdxW-1:0];
+      at_col = col_mask_t'(1) << written;
+      done_cols = below(written);
+      issued_cols = done_cols & below(order_q[slot] - OrderW'(1));
+      open_cols = (chk_issued_q[slot] | chk_res_q[slot]) & at_col;
+      run = phase_q[slot] == PhRun;
+      last = written + OrderW'(1) == order_q[slot];
+      pend = start_pend_q && (start_slot_q == SlotW'(slot));
+      root_wait = root_held_q[slot] && !chk_queued_q[slot];
+
+      // written columns
+      chk_count_ok[slot] = (phase_q[slot] == PhIdle) ||
+          ((chk_written_q[slot] == done_cols) && (written <= order_q[slot]));
+
+      // issued, answered, scaled and pivoted columns, the current one apart
+      chk_record_ok[slot] = 1'b1;
+      if (phase_q[slot] != PhIdle) begin
+        if ((chk_issued_q[slot] & ~at_col) != issued_cols) chk_record_ok[slot] = 1'b0;
+        if ((chk_res_q[slot] & ~at_col) != issued_cols) chk_record_ok[slot] = 1'b0;
+        if ((chk_scaled_q[slot] & ~at_col) != done_cols) chk_record_ok[slot] = 1'b0;
+        if ((chk_pivot_q[slot] & ~at_col) != (done_cols & ~col_mask_t'(1))) begin
+          chk_record_ok[slot] = 1'b0;
+        end
+        if ((open_cols != '0) && !(run && !last)) chk_record_ok[slot] = 1'b0;
+        if (((chk_scaled_q[slot] & at_col) != '0) && !run) chk_record_ok[slot] = 1'b0;
+        if (((chk_pivot_q[slot] & at_col) != '0) && !((written != '0) && (written < order_q[slot]))) begin
+          chk_record_ok[slot] = 1'b0;
+        end
+      end
+
+      // counters of a running slot
+      chk_run_ok[slot] = 1'b1;
+      if (run) begin
+        if (!((written < order_q[slot]) && (next < order_q[slot]))) chk_run_ok[slot] = 1'b0;
+        if (!((next == written) || (next == written + OrderW'(1)))) chk_run_ok[slot] = 1'b0;
+        if (not_pd_q[slot]) chk_run_ok[slot] = 1'b0;
+        if (pivot_ok_q[slot] && !((next == written) && chk_passed_q[slot][col])) begin
+          chk_run_ok[slot] = 1'b0;
+        end
+        if (last && ((next != written) || (chk_root_out_q[slot] && !pivot_ok_q[slot]))) begin
+          chk_run_ok[slot] = 1'b0;
+        end
+      end
+
+      // every column written after the factorization
+      chk_done_ok[slot] = !(phase_q[slot] inside {PhFinal, PhRecipLo, PhRecipHi, PhSolve,
+                                                   PhSolution}) ||
+          ((written == order_q[slot]) && !not_pd_q[slot]);
+
+      // one column on the root side
+      chk_column_ok[slot] = (int'(pend) + int'(chk_root_out_q[slot]) + int'(root_wait) <= 1) &&
+          !(root_held_q[slot] && res_held_q[slot]);
+      if (pend && !(run && (written == '0) && (next == '0) && !pivot_ok_q[slot])) begin
+        chk_column_ok[slot] = 1'b0;
+      end
+
+      // held halves and queued scales belong to the current column
+      chk_held_ok[slot] = 1'b1;
+      if (root_held_q[slot] && !(run && (OrderW'(root_q[slot].col) == written) && !last &&
+                                 !chk_root_out_q[slot] &&
+                                 (chk_root_col_q[slot] == root_q[slot].col))) begin
+        chk_held_ok[slot] = 1'b0;
+      end
+      if (res_held_q[slot] && !(run && (written + OrderW'(1) == next) && chk_res_q[slot][col])) begin
+        chk_held_ok[slot] = 1'b0;
+      end
+      if (chk_queued_q[slot] && !((phase_q[slot] == PhSolve) ||
+                                  (run && (OrderW'(root_q[slot].col) == written)))) begin
+        chk_held_ok[slot] = 1'b0;
+      end
+
+      // nothing of the factorization outside the run phase
+      chk_idle_ok[slot] = 1'b1;
+      if (!run && (pend || root_held_q[slot] || res_held_q[slot] || chk_root_out_q[slot])) begin
+        chk_idle_ok[slot] = 1'b0;
+      end
+      if (step_wait_q[slot] && (phase_q[slot] != PhSolve)) chk_idle_ok[slot] = 1'b0;
+      if ((phase_q[slot] inside {PhSolve, PhSolution}) && !solve_q[slot]) chk_idle_ok[slot] = 1'b0;
+      if (chk_end_out_q[slot] && (phase_q[slot] != PhDrain)) chk_idle_ok[slot] = 1'b0;
+    end
+  end
+
+  `KC_ASSERT(seq_written_count_a, chk_count_ok == '1)
+  `KC_ASSERT(seq_records_a, chk_record_ok == '1)
+  `KC_ASSERT(seq_run_counts_a, chk_run_ok == '1)
+  `KC_ASSERT(seq_factor_done_a, chk_done_ok == '1)
+  `KC_ASSERT(seq_one_column_a, chk_column_ok == '1)
+  `KC_ASSERT(seq_held_run_a, chk_held_ok == '1)
+  `KC_ASSERT(seq_idle_quiet_a, chk_idle_ok == '1)
+  `KC_ASSERT(
+      seq_pivot_col_a,
+      pivot_valid_i |-> phase_q[pivot_i.slot] == PhRun && OrderW'(pivot_i.col) == written_q[pivot_i.slot] && next_col_q[pivot_i.slot] == pivot_i.col && !pivot_ok_q[pivot_i.slot])
+  `KC_ASSERT(
+      seq_root_col_a,
+      root_valid_i |-> phase_q[root_i.slot] == PhRun && OrderW'(root_i.col) == written_q[root_i.slot] && chk_root_out_q[root_i.slot])
+  `KC_ASSERT(
+      seq_res_col_a,
+      res_ready_valid_i && phase_q[res_ready_i.slot] == PhRun |-> OrderW'(res_ready_i.col) == written_q[res_ready_i.slot] && OrderW'(next_col_q[res_ready_i.slot]) == written_q[res_ready_i.slot] + OrderW'(1))
+  `KC_ASSERT(
+      seq_issue_col_a,
+      chk_issue_factor |-> phase_q[issue_o.slot] == PhRun && OrderW'(issue_o.col) == written_q[issue_o.slot] && (!issue_o.last || OrderW'(next_col_q[issue_o.slot]) == written_q[issue_o.slot] + OrderW'(1)))
+  `KC_ASSERT(
+      seq_scale_col_a,
+      chk_scale_factor |-> phase_q[scale_o.slot] == PhRun && OrderW'(scale_o.col) == written_q[scale_o.slot] && scale_o.order == order_q[scale_o.slot] && !root_held_q[scale_o.slot] && !res_held_q[scale_o.slot] && pivot_ok_q[scale_o.slot] == (written_q[scale_o.slot] + OrderW'(1) == order_q[scale_o.slot]))
+  `KC_ASSERT(
+      seq_col_done_col_a,
+      col_done_valid_i && phase_q[col_done_i.slot] != PhSolve |-> OrderW'(col_done_i.col) == written_q[col_done_i.slot])
+  `KC_ASSERT(
+      seq_end_once_a,
+      (tail_go && tail_kind == WbEnd |-> !chk_end_out_q[tail_slot]) and(end_valid |-> chk_end_out_q[end_slot] && phase_q[end_slot] == PhDrain))
+  `KC_ASSERT(
+      seq_queue_once_a,
+      (queue_push_valid[0] |-> !chk_queued_q[queue_push_slot[0]]) and(queue_push_valid[1] |-> !chk_queued_q[queue_push_slot[1]] && queue_push_slot[1] != queue_push_slot[0]) and(queue_pop |-> chk_queued_q[queue_slot]))
   `KC_ASSERT(
       seq_issue_after_prev_col_a,
       chk_issue_factor |-> (issue_o.col == '0) || chk_written_q[issue_o.slot][issue_o.col-IdxW'(1)])
