@@ -1,18 +1,23 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 13
+prove: mode prove
+prove: depth 3
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
+bmc: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
+cover: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
+prove: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal -G Invariants=1
 prep -top kc_seq_formal
 
 [files]

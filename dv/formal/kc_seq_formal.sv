@@ -7,7 +7,8 @@ module kc_seq_formal
     parameter int unsigned ResLatency   = 2,
     parameter int unsigned ScaleLatency = 2,
     parameter int unsigned PivotLatency = 1,
-    parameter int unsigned RootLatency  = 2
+    parameter int unsigned RootLatency  = 2,
+    parameter bit          Invariants   = 1'b0
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -303,6 +304,273 @@ module kc_seq_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !slot_done_valid || (busy_q[slot_done.slot] && quiet[slot_done.slot] &&
                            (slot_done.tag == tag_q[slot_done.slot])));
+
+  // strengthening invariants of the unbounded proof
+  if (Invariants) begin : g_inv
+    localparam logic [3:0] PhaseIdle = 4'd0;
+    localparam logic [3:0] PhaseRun = 4'd1;
+    localparam logic [3:0] PhaseFinal = 4'd2;
+    localparam logic [3:0] PhaseNpdRow = 4'd3;
+    localparam logic [3:0] PhaseRecipLo = 4'd4;
+    localparam logic [3:0] PhaseRecipHi = 4'd5;
+    localparam logic [3:0] PhaseDrain = 4'd7;
+    localparam logic [3:0] PhaseSolve = 4'd8;
+    localparam logic [3:0] PhaseSolution = 4'd9;
+
+    logic [NumSlots-1:0] slot_ok, records_ok, phase_ok, root_ok, res_ok, scale_ok, end_ok, steps_ok;
+    localparam int unsigned BankDepth = NumSlots / 2;
+
+    logic queue_ok;
+    logic [1:0][BankDepth-1:0] queue_live;
+    logic [1:0][BankDepth-1:0][SlotW-1:0] queue_slot;
+
+    // the scale queue, two banks filled and read in turn
+    always_comb begin
+      queue_ok = ((queue_count(0) == queue_count(1)) ==
+                  (dut.u_scale_queue.wr_bank_q == dut.u_scale_queue.rd_bank_q)) &&
+          (queue_count(dut.u_scale_queue.rd_bank_q) >= queue_count(!dut.u_scale_queue.rd_bank_q));
+      for (int b = 0; b < 2; b++) begin
+        int count, rd, wr;
+        count = queue_count(b);
+        rd = (b == 0) ? int'(dut.u_scale_queue.gen_bank[0].u_bank.rd_ptr_q) :
+            int'(dut.u_scale_queue.gen_bank[1].u_bank.rd_ptr_q);
+        wr = (b == 0) ? int'(dut.u_scale_queue.gen_bank[0].u_bank.wr_ptr_q) :
+            int'(dut.u_scale_queue.gen_bank[1].u_bank.wr_ptr_q);
+        if ((count > BankDepth) || (rd >= BankDepth) || (wr >= BankDepth) ||
+            ((wr - rd + ((wr < rd) ? BankDepth : 0)) != ((count == BankDepth) ? 0 : count)))
+          queue_ok = 1'b0;
+        for (int j = 0; j < BankDepth; j++) begin
+          queue_live[b][j] = ((j - rd + ((j < rd) ? BankDepth : 0)) < count);
+          queue_slot[b][j] = (b == 0) ? dut.u_scale_queue.gen_bank[0].u_bank.mem_q[j] :
+              dut.u_scale_queue.gen_bank[1].u_bank.mem_q[j];
+        end
+      end
+    end
+
+    function automatic int queue_count(input logic bank);
+      return bank ? int'(dut.u_scale_queue.gen_bank[1].u_bank.count_q) :
+          int'(dut.u_scale_queue.gen_bank[0].u_bank.count_q);
+    endfunction
+
+    always_comb begin
+      for (int s = 0; s < NumSlots; s++) begin
+        logic [3:0] phase;
+        logic busy, run, solving, pend, ok, hold_root, hold_res, root_waits, res_waits, last_col;
+        logic done, read_issue, read_step, scaling;
+        logic [OrderW-1:0] written, next, order;
+        logic [IdxW-1:0] col;
+        col_mask_t at_col;
+        int root_n, pivot_n, scale_n, queue_n, res_pipe_n, res_n, step_n, end_n;
+
+        phase = 4'(dut.phase_q[s]);
+        busy = busy_q[s];
+        run = phase == PhaseRun;
+        solving = phase == PhaseSolve;
+        written = dut.written_q[s];
+        next = OrderW'(dut.next_col_q[s]);
+        order = order_q[s];
+        col = written[IdxW-1:0];
+        at_col = col_mask_t'(1) << written;
+        last_col = written + OrderW'(1) == order;
+        ok = dut.pivot_ok_q[s];
+        hold_root = dut.root_held_q[s];
+        hold_res = dut.res_held_q[s];
+        pend = dut.start_pend_q && (dut.start_slot_q == SlotW'(s));
+        done = dut.slot_done_valid_q && (dut.slot_done_q.slot == SlotW'(s));
+        read_issue = dut.u_capture.read_op_q && dut.u_capture.read_q.op_issue &&
+            (dut.u_capture.read_q.op_slot == SlotW'(s));
+        read_step = read_issue && (dut.u_capture.read_q.op_step != StepFactor);
+        read_issue = read_issue && !read_step;
+
+        // factor work of the slot in the pipes, and solving steps apart
+        root_n = 0;
+        pivot_n = 0;
+        scale_n = 0;
+        queue_n = 0;
+        res_pipe_n = 0;
+        step_n = 0;
+        scaling = 1'b0;
+        for (int i = 0; i < RootLatency; i++) begin
+          if (root_pipe_q[i].valid && (root_pipe_q[i].slot == SlotW'(s))) root_n++;
+        end
+        for (int i = 0; i < PivotLatency; i++) begin
+          if (pivot_pipe_q[i].valid && (pivot_pipe_q[i].slot == SlotW'(s))) pivot_n++;
+        end
+        for (int i = 0; i < ScaleLatency; i++) begin
+          if (scale_pipe_q[i].valid && (scale_pipe_q[i].slot == SlotW'(s))) begin
+            if (scale_pipe_q[i].factor) scaling = 1'b1;
+            else step_n++;
+          end
+        end
+        for (int i = 0; i < ResLatency; i++) begin
+          if (res_pipe_q[i].valid && (res_pipe_q[i].slot == SlotW'(s))) begin
+            if (res_pipe_q[i].factor) res_pipe_n++;
+            else step_n++;
+          end
+        end
+        for (int b = 0; b < 2; b++) begin
+          for (int j = 0; j < BankDepth; j++) begin
+            if (queue_live[b][j] && (queue_slot[b][j] == SlotW'(s))) queue_n++;
+          end
+        end
+        if (solving) begin
+          step_n += queue_n;
+          queue_n = 0;
+        end
+        scale_n = int'(scaling) + queue_n + int'(scale_factor && (scale.slot == SlotW'(s)));
+        if (scale_valid && !scale_factor && (scale.slot == SlotW'(s))) step_n++;
+        if (issue_valid && !issue_factor && (issue.slot == SlotW'(s))) step_n++;
+        if (read_step) step_n++;
+        res_n = res_pipe_n + int'(issue_factor && (issue.slot == SlotW'(s))) + int'(read_issue);
+        end_n = 0;
+        if (dut.u_capture.read_tail_q && (dut.u_capture.read_q.tail_kind == WbEnd) &&
+            (dut.u_capture.read_q.tail_slot == SlotW'(s)))
+          end_n++;
+        if (dut.u_capture.data_tail_q && (dut.u_capture.data_q.tail_kind == WbEnd) &&
+            (dut.u_capture.data_q.tail_slot == SlotW'(s)))
+          end_n++;
+        if (dut.u_capture.push_tail_q && (dut.u_capture.push_q.tail_kind == WbEnd) &&
+            (dut.u_capture.push_q.tail_slot == SlotW'(s)))
+          end_n++;
+        // a queued slot keeps its held flags until the pop
+        root_waits = hold_root && (queue_n == 0);
+        res_waits = hold_res && (queue_n == 0);
+
+        // a slot without a job is idle with nothing in flight
+        slot_ok[s] = busy ? (((phase >= PhaseRun) && (phase <= PhaseDrain)) ||
+                             (((phase == PhaseSolve) || (phase == PhaseSolution)) &&
+                              dut.solve_q[s]) || ((phase == PhaseIdle) && done)) :
+            ((phase == PhaseIdle) && !done && !pend && !hold_root && !hold_res &&
+             !root_out_q[s] && (root_n == 0) && (pivot_n == 0) && (scale_n == 0) &&
+             (res_n == 0) && (step_n == 0) && (end_n == 0));
+        if (32'(s) >= ActiveSlots) slot_ok[s] = slot_ok[s] && !busy;
+        if (done && (phase != PhaseIdle)) slot_ok[s] = 1'b0;
+
+        // column records against the counters, the current column apart
+        records_ok[s] = !busy || ((order != '0) && (order <= OrderW'(MaxJobOrder)) &&
+            (dut.order_q[s] == order) && (dut.tag_q[s] == tag_q[s]) && (written <= order) &&
+            (written_q[s] == below(written)) &&
+            (scaled_q[s] == (below(written) | (scaling ? at_col : '0))) &&
+            ((issued_q[s] & ~at_col) == (below(written) & below(order - OrderW'(1)))) &&
+            ((res_q[s] & ~at_col) == (below(written) & below(order - OrderW'(1)))) &&
+            ((pivot_q[s] & ~at_col) == (below(written) & ~col_mask_t'(1))) &&
+            (((issued_q[s] & at_col) != '0) == (run && !last_col && ((res_pipe_n != 0) || hold_res ||
+                                                       (scale_n != 0)))) &&
+            (((res_q[s] & at_col) != '0) == (run && !last_col && (hold_res || (scale_n != 0)))) &&
+            (((pivot_q[s] & at_col) != '0) == ((written != '0) && (written < order) &&
+                                 !(run && (pend || (pivot_n != 0))))));
+
+        // column counters by phase
+        phase_ok[s] = 1'b1;
+        if (busy && run && !((written < order) && (next < order) &&
+                             ((next == written) || (next == written + OrderW'(1))) &&
+                             !dut.not_pd_q[s]))
+          phase_ok[s] = 1'b0;
+        if (busy && (phase inside {PhaseFinal, PhaseRecipLo, PhaseRecipHi, PhaseSolve,
+                                   PhaseSolution}) && ((written != order) || dut.not_pd_q[s]))
+          phase_ok[s] = 1'b0;
+        if (busy && !run && (pend || hold_root || hold_res || root_out_q[s] || (root_n != 0) ||
+                             (pivot_n != 0) || (scale_n != 0) || (res_n != 0)))
+          phase_ok[s] = 1'b0;
+        if (pend && !(busy && run && (written == '0) && (next == '0) && !ok)) phase_ok[s] = 1'b0;
+
+        // one column on the root side: d0 compare, pivot, root request, held root, scale
+        root_ok[s] = (root_out_q[s] == (root_n != 0)) && (root_n <= 1) && !(hold_root && hold_res);
+        if (busy && run && ((int'(pend) + pivot_n + root_n + int'(root_waits) + scale_n) != 1))
+          root_ok[s] = 1'b0;
+        for (int i = 0; i < PivotLatency; i++) begin
+          if (pivot_pipe_q[i].valid && (pivot_pipe_q[i].slot == SlotW'(s)) &&
+              !((OrderW'(pivot_pipe_q[i].col) + OrderW'(1) == written) && (next == written) && !ok))
+            root_ok[s] = 1'b0;
+        end
+        for (int i = 0; i < RootLatency; i++) begin
+          if (root_pipe_q[i].valid && (root_pipe_q[i].slot == SlotW'(s)) &&
+              (OrderW'(root_pipe_q[i].col) != written))
+            root_ok[s] = 1'b0;
+        end
+        if (root_waits && !((OrderW'(dut.root_q[s].col) == written) && !last_col))
+          root_ok[s] = 1'b0;
+        if (busy && run && !pend && (pivot_n == 0) && !passed_q[s][col]) root_ok[s] = 1'b0;
+        if ((hold_root || (queue_n != 0)) && !((root_col_q[s] == dut.root_q[s].col) &&
+                                               (root_recip_q[s] == dut.root_q[s].recip)))
+          root_ok[s] = 1'b0;
+        if (scale_factor && (scale.slot == SlotW'(s)) &&
+            !((root_col_q[s] == scale.col) && (root_recip_q[s] == scale.recip)))
+          root_ok[s] = 1'b0;
+
+        // one column on the residual side, only while its root is outstanding or held
+        res_ok[s] = res_n <= 1;
+        if (busy && run && ((root_n != 0) || root_waits) &&
+            ((res_n + int'(res_waits) + int'(ok && (next == written) && !last_col)) !=
+             (last_col ? 0 : 1)))
+          res_ok[s] = 1'b0;
+        if (busy && run && (root_n == 0) && !root_waits && ((res_n != 0) || res_waits))
+          res_ok[s] = 1'b0;
+        if (busy && run && ok && (next != written)) res_ok[s] = 1'b0;
+        if (busy && run && last_col && (next != written)) res_ok[s] = 1'b0;
+        if (busy && run && last_col && ((root_n != 0) || hold_root || (scale_n != 0)) && !ok)
+          res_ok[s] = 1'b0;
+        if (hold_res && !(busy && run && (written + OrderW'(1) == next) && res_q[s][col]))
+          res_ok[s] = 1'b0;
+        for (int i = 0; i < ResLatency; i++) begin
+          if (res_pipe_q[i].valid && res_pipe_q[i].factor && (res_pipe_q[i].slot == SlotW'(s)) &&
+              !((OrderW'(res_pipe_q[i].col) == written) && (written + OrderW'(1) == next)))
+            res_ok[s] = 1'b0;
+        end
+        if (issue_factor && (issue.slot == SlotW'(s)) &&
+            !((OrderW'(issue.col) == written) && (written + OrderW'(1) == next) && issue.last))
+          res_ok[s] = 1'b0;
+        if (read_issue && !((OrderW'(dut.u_capture.read_q.op_col) == written) &&
+                            (written + OrderW'(1) == next) && dut.u_capture.read_q.op_last))
+          res_ok[s] = 1'b0;
+
+        // the scale of a column uses its root, after both halves were taken
+        scale_ok[s] = scale_n <= 1;
+        if ((scale_n != queue_n) && (hold_root || hold_res)) scale_ok[s] = 1'b0;
+        if ((scale_n != 0) && ((res_n != 0) || (ok != last_col) ||
+                               (next != (last_col ? written : written + OrderW'(1)))))
+          scale_ok[s] = 1'b0;
+        if ((queue_n != 0) && (OrderW'(dut.root_q[s].col) != written)) scale_ok[s] = 1'b0;
+        if (scale_factor && (scale.slot == SlotW'(s)) && (OrderW'(scale.col) != written))
+          scale_ok[s] = 1'b0;
+        for (int i = 0; i < ScaleLatency; i++) begin
+          if (scale_pipe_q[i].valid && scale_pipe_q[i].factor &&
+              (scale_pipe_q[i].slot == SlotW'(s)) &&
+              !((OrderW'(scale_pipe_q[i].col) == written) && (scale_pipe_q[i].order == order)))
+            scale_ok[s] = 1'b0;
+        end
+
+        // one solving step at a time, only in the solving phase
+        steps_ok[s] = (step_n == (dut.step_wait_q[s] && solving ? 1 : 0)) &&
+            !(solving && (hold_root || hold_res));
+        if (read_step && !dut.u_capture.read_q.op_last) steps_ok[s] = 1'b0;
+        if (issue_valid && !issue_factor && (issue.slot == SlotW'(s)) && !issue.last)
+          steps_ok[s] = 1'b0;
+
+        // one end beat in the capture pipeline, only while draining
+        end_ok[s] = (end_n <= 1) && ((end_n == 0) || (busy && (phase == PhaseDrain)));
+      end
+    end
+
+    seq_inv_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok == '1);
+    seq_inv_records_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) records_ok == '1);
+    seq_inv_phase_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) phase_ok == '1);
+    seq_inv_root_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) root_ok == '1);
+    seq_inv_res_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) res_ok == '1);
+    seq_inv_scale_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) scale_ok == '1);
+    seq_inv_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) steps_ok == '1);
+    seq_inv_end_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) end_ok == '1);
+    seq_inv_queue_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
+  end
 
   seq_done_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
