@@ -310,16 +310,15 @@ module kc_seq_formal
     localparam logic [3:0] PhaseIdle = 4'd0;
     localparam logic [3:0] PhaseRun = 4'd1;
     localparam logic [3:0] PhaseFinal = 4'd2;
-    localparam logic [3:0] PhaseNpdRow = 4'd3;
     localparam logic [3:0] PhaseRecipLo = 4'd4;
     localparam logic [3:0] PhaseRecipHi = 4'd5;
     localparam logic [3:0] PhaseDrain = 4'd7;
     localparam logic [3:0] PhaseSolve = 4'd8;
     localparam logic [3:0] PhaseSolution = 4'd9;
 
-    logic [NumSlots-1:0] slot_ok, records_ok, phase_ok, root_ok, res_ok, scale_ok, end_ok, steps_ok;
     localparam int unsigned BankDepth = NumSlots / 2;
 
+    logic [NumSlots-1:0] slot_ok, records_ok, phase_ok, root_ok, res_ok, scale_ok, end_ok, steps_ok;
     logic queue_ok;
     logic [1:0][BankDepth-1:0] queue_live;
     logic [1:0][BankDepth-1:0][SlotW-1:0] queue_slot;
@@ -356,7 +355,7 @@ module kc_seq_formal
       for (int s = 0; s < NumSlots; s++) begin
         logic [3:0] phase;
         logic busy, run, solving, pend, ok, hold_root, hold_res, root_waits, res_waits, last_col;
-        logic done, read_issue, read_step, scaling;
+        logic done, read_issue, read_step, read_last, early, scaling;
         logic [OrderW-1:0] written, next, order;
         logic [IdxW-1:0] col;
         col_mask_t at_col;
@@ -381,8 +380,11 @@ module kc_seq_formal
             (dut.u_capture.read_q.op_slot == SlotW'(s));
         read_step = read_issue && (dut.u_capture.read_q.op_step != StepFactor);
         read_issue = read_issue && !read_step;
+        read_last = dut.u_capture.read_q.op_last;
+        // issue passes before the last one of a column or step leave no residuals
+        early = (read_issue || read_step) && !read_last;
 
-        // factor work of the slot in the pipes, and solving steps apart
+        // factor work of the slot in the pipes, and solve steps apart
         root_n = 0;
         pivot_n = 0;
         scale_n = 0;
@@ -419,9 +421,11 @@ module kc_seq_formal
         end
         scale_n = int'(scaling) + queue_n + int'(scale_factor && (scale.slot == SlotW'(s)));
         if (scale_valid && !scale_factor && (scale.slot == SlotW'(s))) step_n++;
-        if (issue_valid && !issue_factor && (issue.slot == SlotW'(s))) step_n++;
-        if (read_step) step_n++;
-        res_n = res_pipe_n + int'(issue_factor && (issue.slot == SlotW'(s))) + int'(read_issue);
+        if (issue_valid && !issue_factor && issue.last && (issue.slot == SlotW'(s))) step_n++;
+        if (read_step && read_last) step_n++;
+        res_n = res_pipe_n + int'(issue_factor && issue.last && (issue.slot == SlotW'(s))) +
+            int'(read_issue && read_last);
+        if (issue_valid && !issue.last && (issue.slot == SlotW'(s))) early = 1'b1;
         end_n = 0;
         if (dut.u_capture.read_tail_q && (dut.u_capture.read_q.tail_kind == WbEnd) &&
             (dut.u_capture.read_q.tail_slot == SlotW'(s)))
@@ -442,7 +446,7 @@ module kc_seq_formal
                               dut.solve_q[s]) || ((phase == PhaseIdle) && done)) :
             ((phase == PhaseIdle) && !done && !pend && !hold_root && !hold_res &&
              !root_out_q[s] && (root_n == 0) && (pivot_n == 0) && (scale_n == 0) &&
-             (res_n == 0) && (step_n == 0) && (end_n == 0));
+             (res_n == 0) && (step_n == 0) && !early && (end_n == 0));
         if (32'(s) >= ActiveSlots) slot_ok[s] = slot_ok[s] && !busy;
         if (done && (phase != PhaseIdle)) slot_ok[s] = 1'b0;
 
@@ -518,11 +522,12 @@ module kc_seq_formal
             res_ok[s] = 1'b0;
         end
         if (issue_factor && (issue.slot == SlotW'(s)) &&
-            !((OrderW'(issue.col) == written) && (written + OrderW'(1) == next) && issue.last))
+            !((OrderW'(issue.col) == written) && (!issue.last || (written + OrderW'(1) == next))))
           res_ok[s] = 1'b0;
         if (read_issue && !((OrderW'(dut.u_capture.read_q.op_col) == written) &&
-                            (written + OrderW'(1) == next) && dut.u_capture.read_q.op_last))
+                            (!read_last || (written + OrderW'(1) == next))))
           res_ok[s] = 1'b0;
+        if (early && !(busy && ((run && !last_col) || solving))) res_ok[s] = 1'b0;
 
         // the scale of a column uses its root, after both halves were taken
         scale_ok[s] = scale_n <= 1;
@@ -540,11 +545,11 @@ module kc_seq_formal
             scale_ok[s] = 1'b0;
         end
 
-        // one solving step at a time, only in the solving phase
+        // one solve step at a time, only in the solve phase
         steps_ok[s] = (step_n == (dut.step_wait_q[s] && solving ? 1 : 0)) &&
             !(solving && (hold_root || hold_res));
-        if (read_step && !dut.u_capture.read_q.op_last) steps_ok[s] = 1'b0;
-        if (issue_valid && !issue_factor && (issue.slot == SlotW'(s)) && !issue.last)
+        if (read_step && !solving) steps_ok[s] = 1'b0;
+        if (issue_valid && !issue_factor && (issue.slot == SlotW'(s)) && !solving)
           steps_ok[s] = 1'b0;
 
         // one end beat in the capture pipeline, only while draining
@@ -570,6 +575,7 @@ module kc_seq_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) end_ok == '1);
     seq_inv_queue_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
+
   end
 
   seq_done_c :
