@@ -178,7 +178,7 @@ module kc_seq_formal
     if (rst_ni) begin
       if (start_wait_q) assume (slot_start_valid_i && (slot_start_i == start_held_q));
       if (slot_start_valid_i) begin
-        assume (!busy_q[slot_start_i.slot] && (slot_start_i.slot < SlotW'(ActiveSlots)));
+        assume (!busy_q[slot_start_i.slot] && (32'(slot_start_i.slot) < ActiveSlots));
         assume ((slot_start_i.order != '0) && (slot_start_i.order <= OrderW'(MaxJobOrder)));
       end
     end
