@@ -913,6 +913,27 @@ module kc_seq
     end
   end
 
+  // the arbiter's age order over its waiting slots singles out one oldest slot
+  logic chk_arb_order_ok;
+
+  always_comb begin
+    chk_arb_order_ok = 1'b1;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      for (int other = 0; other < NumSlots; other++) begin
+        if ((slot != other) && u_arb.waiting_q[slot] && u_arb.waiting_q[other]) begin
+          if (u_arb.older_q[slot][other] == u_arb.older_q[other][slot]) chk_arb_order_ok = 1'b0;
+          for (int third = 0; third < NumSlots; third++) begin
+            if ((third != slot) && (third != other) && u_arb.waiting_q[third] &&
+                u_arb.older_q[slot][other] && u_arb.older_q[other][third] &&
+                !u_arb.older_q[slot][third]) begin
+              chk_arb_order_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   `KC_ASSERT(seq_written_count_a, chk_count_ok == '1)
   `KC_ASSERT(seq_records_a, chk_record_ok == '1)
   `KC_ASSERT(seq_run_counts_a, chk_run_ok == '1)
@@ -920,6 +941,7 @@ module kc_seq
   `KC_ASSERT(seq_one_column_a, chk_column_ok == '1)
   `KC_ASSERT(seq_held_run_a, chk_held_ok == '1)
   `KC_ASSERT(seq_idle_quiet_a, chk_idle_ok == '1)
+  `KC_ASSERT(seq_arb_order_a, chk_arb_order_ok)
   `KC_ASSERT(
       seq_pivot_col_a,
       pivot_valid_i |-> phase_q[pivot_i.slot] == PhRun && OrderW'(pivot_i.col) == written_q[pivot_i.slot] && next_col_q[pivot_i.slot] == pivot_i.col && !pivot_ok_q[pivot_i.slot])
