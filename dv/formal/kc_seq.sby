@@ -26,10 +26,10 @@ smtbmc bitwuzla
 [script]
 bmc: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
 cover: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal
-prove: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal -G Invariants=1 -G MaxJobOrder=16
-prove_d4: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal -G Invariants=1 -G MaxJobOrder=16 -G NumDotUnits=4
-prove_d2: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal -G Invariants=1 -G MaxJobOrder=16 -G NumDotUnits=2
-prove_d1: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal -G Invariants=1 -G MaxJobOrder=16 -G NumDotUnits=1
+prove: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal --unroll-limit 20000 -G Invariants=1 -G ActiveSlots=8 -G MaxJobOrder=16
+prove_d4: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal --unroll-limit 20000 -G Invariants=1 -G ActiveSlots=4 -G MaxJobOrder=16 -G NumDotUnits=4
+prove_d2: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal --unroll-limit 20000 -G Invariants=1 -G ActiveSlots=4 -G MaxJobOrder=16 -G NumDotUnits=2
+prove_d1: read_slang kc_pkg.sv kc_fifo.sv kc_seq_fifo2.sv kc_seq_arb.sv kc_seq_capture.sv kc_seq.sv kc_seq_formal.sv --top kc_seq_formal --unroll-limit 20000 -G Invariants=1 -G ActiveSlots=4 -G MaxJobOrder=16 -G NumDotUnits=1
 prep -top kc_seq_formal
 
 [files]

@@ -576,6 +576,29 @@ module kc_seq_formal
     seq_inv_queue_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
 
+    // the arbiter's age order is total over its waiting slots, so the oldest one is unique
+    logic arb_ok;
+
+    always_comb begin
+      arb_ok = 1'b1;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        for (int other = 0; other < NumSlots; other++) begin
+          if ((slot != other) && dut.u_arb.waiting_q[slot] && dut.u_arb.waiting_q[other]) begin
+            if (dut.u_arb.older_q[slot][other] == dut.u_arb.older_q[other][slot]) arb_ok = 1'b0;
+            for (int third = 0; third < NumSlots; third++) begin
+              if ((third != slot) && (third != other) && dut.u_arb.waiting_q[third] &&
+                  dut.u_arb.older_q[slot][other] && dut.u_arb.older_q[other][third] &&
+                  !dut.u_arb.older_q[slot][third])
+                arb_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    seq_inv_arb_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) arb_ok);
+
   end
 
   seq_done_c :
