@@ -1,0 +1,38 @@
+# equivalence of a netlist with the RTL, unit by unit where the netlist keeps the units as modules
+
+EQ_UNITS_DIR ?= $(BUILD)/synth_units
+EQ_NETLIST ?= $(EQ_UNITS_DIR)/kc_chol.v
+EQ_STAGES ?=
+EQ_DIR ?= $(BUILD)/eq
+EQ_BUDGET_S ?= 1800
+EQ_THREADS ?= 4
+EQ_PARAMS ?=
+EQ_ARGS ?=
+EQ_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQ_LIBS := $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(EQ_LIB_DIR)/fakeram7_64x256.lib
+
+.PHONY: eqcheck synth-units
+
+EQ_UNITS := kc_chol kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_rsqrt
+EQ_RTL := $(shell sed -n 's|^\([a-z].*\.sv\)$$|rtl/\1|p' rtl/kc_chol.f) rtl/kc_assert.svh
+
+# the block built unit by unit, which the proof needs and the release netlist does not
+synth-units: $(EQ_UNITS_DIR)/kc_chol.v
+
+$(EQ_UNITS_DIR)/%/netlist.v: $(EQ_RTL) tools/synth_units.tcl syn/kc_chol.sdc
+	mkdir -p $(@D)
+	$(SYN_BIN) tools/synth_units.tcl $(@D) $* > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; exit 1; }
+	@echo "$* $$(grep '^FIGURE cells' $(@D)/synth.log)"
+
+$(EQ_UNITS_DIR)/kc_chol.v: $(EQ_UNITS:%=$(EQ_UNITS_DIR)/%/netlist.v) tools/join_units.py
+	python3 tools/join_units.py $@ $(EQ_UNITS:%=$(EQ_UNITS_DIR)/%/netlist.v)
+
+eqcheck: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
+	@test -s $(EQ_NETLIST) || { echo "eqcheck: no netlist $(EQ_NETLIST)"; exit 1; }
+	python3 tools/eq_units.py --netlist $(EQ_NETLIST) --out $(EQ_DIR) --file-list $(RTL_F) \
+	  --include rtl --define KC_RAM_MACROS --clock clk_i --budget $(EQ_BUDGET_S) --threads $(EQ_THREADS) \
+	  --unit-stages $(EQ_UNITS_DIR) $(if $(EQ_STAGES),--stages $(EQ_STAGES)) --reset rst_ni=0 \
+	  $(addprefix --param ,$(EQ_PARAMS)) \
+	  $(addprefix --lib ,$(EQ_LIBS)) $(EQ_ARGS)
