@@ -8,6 +8,8 @@ TOP := kc_chol
 
 include tools/tools.mk
 -include tools/synth.mk
+-include tools/eq.mk
+-include tools/gls.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
