@@ -6,6 +6,7 @@ EQ_STAGES ?=
 EQ_DIR ?= $(BUILD)/eq
 EQ_BUDGET_S ?= 1800
 EQ_THREADS ?= 4
+EQ_RSS_GB ?= 10
 EQ_PARAMS ?=
 EQ_ARGS ?=
 EQ_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -15,7 +16,7 @@ EQ_LIBS := $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz I
 
 .PHONY: eqcheck synth-units
 
-EQ_UNITS := kc_chol kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_rsqrt
+EQ_UNITS := kc_chol kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_dot_unit kc_rsqrt
 EQ_RTL := $(shell sed -n 's|^\([a-z].*\.sv\)$$|rtl/\1|p' rtl/kc_chol.f) rtl/kc_assert.svh
 
 # the block built unit by unit, which the proof needs and the release netlist does not
@@ -32,7 +33,7 @@ $(EQ_UNITS_DIR)/kc_chol.v: $(EQ_UNITS:%=$(EQ_UNITS_DIR)/%/netlist.v) tools/join_
 eqcheck: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
 	@test -s $(EQ_NETLIST) || { echo "eqcheck: no netlist $(EQ_NETLIST)"; exit 1; }
 	python3 tools/eq_units.py --netlist $(EQ_NETLIST) --out $(EQ_DIR) --file-list $(RTL_F) \
-	  --include rtl --define KC_RAM_MACROS --clock clk_i --budget $(EQ_BUDGET_S) --threads $(EQ_THREADS) \
+	  --include $(dir $(RTL_F)) --define KC_RAM_MACROS --clock clk_i --budget $(EQ_BUDGET_S) --threads $(EQ_THREADS) --rss-gb $(EQ_RSS_GB) \
 	  --unit-stages $(EQ_UNITS_DIR) $(if $(EQ_STAGES),--stages $(EQ_STAGES)) --reset rst_ni=0 \
 	  $(addprefix --param ,$(EQ_PARAMS)) \
 	  $(addprefix --lib ,$(EQ_LIBS)) $(EQ_ARGS)

@@ -64,6 +64,7 @@ def write_job(path, unit, libs, golden_x, stages, resets, args):
         "coarse_cells: true",
         f"clock: {quoted(args.clock)}",
         f"budget_wall_s: {args.budget}",
+        f"budget_rss_gb: {args.rss_gb}",
         f"threads: {args.threads}",
         f"report_json: {unit}/report.json",
         f"log_file: {unit}/eqcheck.log",
@@ -146,6 +147,7 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--rss-gb", type=int, default=10)
     parser.add_argument("--units", default="")
     parser.add_argument("--ignore-physical", action="store_true")
     args = parser.parse_args()

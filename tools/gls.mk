@@ -13,8 +13,10 @@ GLS_SEQ := $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 GLS_CELLS := $(filter-out $(GLS_SEQ),$(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v))) \
   $(GLS_DIR)/cells/seq_rvt.v $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v
 GLS_BENCH := $(CURDIR)/dv/gls/fakeram7_64x256.sv $(CURDIR)/dv/gls/kc_chol_gls_tb.sv
-GLS_MODULES ?= test_kc_gls,test_kc_chol
-GLS_TESTS ?= test_kc_gls\.test_
+GLS_MODULES ?= test_kc_gls,test_kc_chol,test_kc_clients
+
+# about 16,000 cycles; GLS_TESTS='test_kc_gls\.' runs a shorter set of about 2,600
+GLS_TESTS ?= test_kc_gls\.test_reset_known$$|test_kc_chol\.test_every_order$$|test_kc_chol\.test_failures$$|test_kc_clients\.test_read_error$$
 
 .PHONY: gls gls-rtl
 

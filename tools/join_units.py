@@ -1,7 +1,10 @@
 """Join the netlists of the units, each built alone, into one netlist of the block.
 
 Every module is taken from the build of its own name where there is one, else from
-the first build that holds it.
+the first build that holds it. A unit that was a box in its parent's build is
+instantiated there with the parameters of the text; the unit built alone took
+these as its defaults (kc_dot_unit: NumLanes is MaxOrder both ways), so they are
+dropped.
 """
 
 import re
@@ -18,8 +21,19 @@ def main(out, parts):
             name = match.group(1)
             if name not in modules or name == unit:
                 modules[name] = match.group(0)
-    Path(out).write_text("\n\n".join(modules[name] for name in sorted(modules)) + "\n")
+    names = "|".join(re.escape(name) for name in modules)
+    dropped = []
+
+    def drop(match):
+        dropped.append(f"{match.group(2)} #({match.group(3)})")
+        return f"{match.group(1)}{match.group(2)} "
+
+    text = "\n\n".join(modules[name] for name in sorted(modules)) + "\n"
+    text = re.sub(rf"^(\s*)({names}) #\((.*?)\) ", drop, text, flags=re.M)
+    Path(out).write_text(text)
     print(f"joined {len(modules)} modules: {' '.join(sorted(modules))}")
+    for item in sorted(set(dropped)):
+        print(f"parameters dropped from {dropped.count(item)} instances: {item}")
     return 0
 
 

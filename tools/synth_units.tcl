@@ -5,11 +5,12 @@ set top [lindex $argv 1]
 set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
-# Each unit is built alone so that its stages stay small enough to guide the proof.
-# kc_chol keeps the units as modules and gives only the wiring between them.
+# Each unit is built alone, with the units below it as boxes, so that its stages stay
+# small enough to guide the proof. kc_chol keeps the units as modules and gives only the
+# wiring between them.
 set units {kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_rsqrt}
 set kept(kc_chol) $units
-set kept(kc_dot_array) {kc_dot_unit}
+set boxed(kc_dot_array) {kc_dot_unit}
 
 # slow corner, rvt
 set libs {}
@@ -36,6 +37,11 @@ foreach line [split [read $list_file] "\n"] {
 close $list_file
 
 read_rtl -top $top -include rtl -define KC_RAM_MACROS $sources
+if {[info exists boxed($top)]} {
+  foreach box $boxed($top) {
+    read_rtl -blackbox $box
+  }
+}
 if {[info exists kept($top)]} {
   set_keep_hierarchy -ports $kept($top)
 }
