@@ -4,6 +4,7 @@ GLS_NETLIST ?= $(BUILD)/synth/kc_chol.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SIM_ARGS ?=
 GLS_ENV ?=
+GLS_DV ?= $(CURDIR)/dv
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEQ := $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 
@@ -31,7 +32,7 @@ gls: venv
 	  $(GLS_SEQ) > $(GLS_DIR)/cells/seq_rvt.v
 	printf '%s\n' $(GLS_CELLS) $(abspath $(GLS_NETLIST)) $(GLS_BENCH) > $(GLS_DIR)/gls.f
 	@start=$$(date +%s); \
-	  ( $(call sim_cocotb,$(GLS_DIR),$(GLS_DIR)/gls.f,kc_chol_gls_tb,$(GLS_MODULES),$(CURDIR)/dv/gls:$(CURDIR)/dv/tests:$(CURDIR)/dv/model) ); \
+	  ( $(call sim_cocotb,$(GLS_DIR),$(GLS_DIR)/gls.f,kc_chol_gls_tb,$(GLS_MODULES),$(CURDIR)/dv/gls:$(GLS_DV)/tests:$(GLS_DV)/model) ); \
 	  status=$$?; echo "gls: simulator exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
 	$(VENV_PY) dv/gls/sim_rate.py $(GLS_DIR)/results.xml
 	$(VENV_PY) dv/check_results.py $(GLS_DIR)/results.xml
