@@ -37,3 +37,21 @@ eqcheck: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
 	  --unit-stages $(EQ_UNITS_DIR) $(if $(EQ_STAGES),--stages $(EQ_STAGES)) --reset rst_ni=0 \
 	  $(addprefix --param ,$(EQ_PARAMS)) \
 	  $(addprefix --lib ,$(EQ_LIBS)) $(EQ_ARGS)
+
+# the routed netlist against the netlist the layout started from, register by register
+EQ_LAYOUT_GOLDEN ?=
+EQ_LAYOUT_DIR ?= $(BUILD)/eq_layout
+
+.PHONY: eqcheck-layout
+
+eqcheck-layout:
+	@test -s "$(EQ_LAYOUT_GOLDEN)" -a -s "$(EQ_NETLIST)" || { echo "eqcheck-layout: set EQ_LAYOUT_GOLDEN and EQ_NETLIST"; exit 1; }
+	rm -rf $(EQ_LAYOUT_DIR) && mkdir -p $(EQ_LAYOUT_DIR)/in
+	cp $(EQ_LAYOUT_GOLDEN) $(EQ_LAYOUT_DIR)/in/synthesized.v
+	cp $(EQ_NETLIST) $(EQ_LAYOUT_DIR)/in/routed.v
+	@cd $$(realpath $(EQ_LAYOUT_DIR)) && start=$$(date +%s); \
+	  $(EQ_BIN) in/synthesized.v in/routed.v --top kc_chol --paired --clock clk_i --wall $(EQ_BUDGET_S) \
+	    --mem $(EQ_RSS_GB) --threads $(EQ_THREADS) $(addprefix --lib ,$(EQ_LIBS)) --report report.json > eqcheck.out 2>&1; \
+	  status=$$?; grep -v '^generated-by' eqcheck.out | head -n 8; \
+	  echo "eq: layout $$(grep -cE '^ +([A-Za-z0-9_]+_ASAP7_75t_R|fakeram[0-9a-z_]+) ' in/routed.v) cells  $$([ $$status -eq 0 ] && echo PASS || echo "FAIL exit $$status")  $$(( $$(date +%s) - start )) s"; \
+	  exit $$status
