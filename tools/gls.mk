@@ -1,9 +1,12 @@
 # gate-level simulation of a netlist in four states from unknown values, cell models without timing
 
-GLS_NETLIST ?= $(BUILD)/synth/kc_chol.v
+# the routed netlist of the release layout by default; GLS_DOTS=8 GLS_NETLIST=$(BUILD)/synth/dots8/kc_chol.v
+# runs the synthesized full block
+GLS_DOTS ?= 4
+GLS_NETLIST ?= $(BUILD)/pnr/dots$(GLS_DOTS)/results/asap7/kc_chol/base/6_final.v
 GLS_DIR ?= $(BUILD)/gls
 GLS_SIM_ARGS ?=
-GLS_ENV ?=
+GLS_ENV ?= KC_DOT_UNITS=$(GLS_DOTS)
 GLS_DV ?= $(CURDIR)/dv
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEQ := $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
