@@ -933,3 +933,19 @@ eight-unit values from the targets of the full block.
 
 ``test-top-d1`` takes about 30 seconds on the simulator, about as long as
 ``test-top``.
+
+Gate-level run
+--------------
+
+``make gls`` runs the routed netlist of the release layout (four dot units)
+in four states from unknown values, with the platform's cell models and no
+timing. The testbench top ``dv/gls/kc_chol_gls_tb.sv`` instantiates the
+netlist without parameters, and ``dv/gls/fakeram7_64x256.sv`` models the
+landing-buffer macro, with unknown read data in a write cycle. The run takes
+``test_reset_known`` from ``dv/gls/test_kc_gls.py``, which requires every AXI
+valid and ready output, ``pready_o`` and ``irq_o`` to be known in each of the
+64 cycles after reset is released, and three tests of the RTL suites:
+``test_kc_chol.test_every_order``, ``test_kc_chol.test_failures`` (with a
+matrix that fails at its last column) and ``test_kc_clients.test_read_error``,
+against the same model with ``KC_DOT_UNITS`` set to 4. ``make gls-rtl`` runs
+the same selection on the RTL.
