@@ -16,7 +16,7 @@ GLS_SEQ := $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 # unknown D, and the clock is never unknown here.
 GLS_CELLS := $(filter-out $(GLS_SEQ),$(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v))) \
   $(GLS_DIR)/cells/seq_rvt.v $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v
-GLS_BENCH := $(CURDIR)/dv/gls/fakeram7_64x256.sv $(CURDIR)/dv/gls/kc_chol_gls_tb.sv
+GLS_BENCH := $(CURDIR)/dv/gls/fakeram7_64x256.sv $(CURDIR)/dv/tb/kc_chol_tb.sv
 GLS_MODULES ?= test_kc_gls,test_kc_chol,test_kc_clients
 
 # about 16,000 cycles; GLS_TESTS='test_kc_gls\.' runs a shorter set of about 2,600
@@ -24,7 +24,7 @@ GLS_TESTS ?= test_kc_gls\.test_reset_known$$|test_kc_chol\.test_every_order$$|te
 
 .PHONY: gls gls-rtl
 
-gls: SIM_ARGS = -nospecify $(GLS_SIM_ARGS)
+gls: SIM_ARGS = -nospecify -D KC_NETLIST $(GLS_SIM_ARGS)
 gls: EXTRA_ENV = COCOTB_TEST_FILTER='$(GLS_TESTS)' $(GLS_ENV)
 gls: venv
 	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST)"; exit 1; }
@@ -35,7 +35,7 @@ gls: venv
 	  $(GLS_SEQ) > $(GLS_DIR)/cells/seq_rvt.v
 	printf '%s\n' $(GLS_CELLS) $(abspath $(GLS_NETLIST)) $(GLS_BENCH) > $(GLS_DIR)/gls.f
 	@start=$$(date +%s); \
-	  ( $(call sim_cocotb,$(GLS_DIR),$(GLS_DIR)/gls.f,kc_chol_gls_tb,$(GLS_MODULES),$(CURDIR)/dv/gls:$(GLS_DV)/tests:$(GLS_DV)/model) ); \
+	  ( $(call sim_cocotb,$(GLS_DIR),$(GLS_DIR)/gls.f,kc_chol_tb,$(GLS_MODULES),$(CURDIR)/dv/gls:$(GLS_DV)/tests:$(GLS_DV)/model) ); \
 	  status=$$?; echo "gls: simulator exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
 	$(VENV_PY) dv/gls/sim_rate.py $(GLS_DIR)/results.xml
 	$(VENV_PY) dv/check_results.py $(GLS_DIR)/results.xml
