@@ -939,8 +939,8 @@ Gate-level run
 
 ``make gls`` runs the routed netlist of the release layout (four dot units)
 in four states from unknown values, with the platform's cell models and no
-timing. The testbench top ``dv/gls/kc_chol_gls_tb.sv`` instantiates the
-netlist without parameters, and ``dv/gls/fakeram7_64x256.sv`` models the
+timing. The testbench top ``dv/tb/kc_chol_tb.sv`` instantiates the netlist
+without parameters when ``KC_NETLIST`` is defined, and ``dv/gls/fakeram7_64x256.sv`` models the
 landing-buffer macro, with unknown read data in a write cycle. The run takes
 ``test_reset_known`` from ``dv/gls/test_kc_gls.py``, which requires every AXI
 valid and ready output, ``pready_o`` and ``irq_o`` to be known in each of the

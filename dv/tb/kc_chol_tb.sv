@@ -59,9 +59,14 @@ module kc_chol_tb #(
 
   logic [  3:0] irq;
 
+  // a netlist has its dot-unit count built in and takes no parameter
+`ifdef KC_NETLIST
+  kc_chol u_kc_chol (
+`else
   kc_chol #(
       .NumDotUnits(NumDotUnits)
   ) u_kc_chol (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_ni),
       .inst_id_i      (inst_id),
