@@ -26,7 +26,7 @@ all: lint test elab
 # what every landing runs: static checks, then the tests four at a time, then coverage, proofs and mutants
 ci:
 	@$(tools_check)
-	$(MAKE) lint elab
+	$(MAKE) lint elab venv
 	$(MAKE) -j4 test
 	$(MAKE) coverage formal mutants
 

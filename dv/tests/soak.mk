@@ -21,7 +21,7 @@ soak: venv
 	@$(MAKE) --no-print-directory $(soak_parallel) soak-runs SOAK_LIST="$(soak_list)"
 	@$(VENV_PY) dv/tests/kc_soak_check.py --summary $(SOAK_DIR) $(soak_list)
 
-soak-ci:
+soak-ci: venv
 	@$(MAKE) --no-print-directory soak SEEDS="$(SOAK_CI_SEEDS)" SEED=
 
 soak-runs: $(foreach seed,$(SOAK_LIST),$(SOAK_DIR)/seed_$(seed)/outcome.txt)
