@@ -177,6 +177,29 @@ package kc_pkg;
     logic [AddrW-1:0] b_addr;
   } kc_job_desc_t;
 
+  // descriptor check, block decoder to the rings
+  localparam int unsigned DescWords = 5;
+  localparam int unsigned DescBeatW = DescWords * 32;
+  // up to 64 rows of 32 bytes
+  localparam int unsigned RangeBytesW = 12;
+  localparam int unsigned NumRanges = 3;
+
+  typedef struct packed {
+    // a range left clear is not checked
+    logic check;
+    logic [AddrW-1:0] addr;
+    logic [RangeBytesW-1:0] bytes;
+  } kc_range_t;
+
+  typedef struct packed {
+    logic bad;
+    kc_range_t [NumRanges-1:0] range;
+  } kc_desc_check_t;
+
+  // pre_status, ring_idx and phase lead every queued descriptor
+  localparam int unsigned DescHeadW = $bits(kc_status_e) + RingIdxW + 1;
+  localparam int unsigned CholPayloadW = $bits(kc_job_desc_t) - DescHeadW;
+
   // descriptor fetch, registers to dma
   typedef struct packed {
     logic [ClientW-1:0] client;
@@ -396,7 +419,8 @@ package kc_pkg;
     return (bytes + 10'd31) & ~10'd31;
   endfunction
 
-  function automatic logic in_window(input logic [AddrW-1:0] addr, input logic [10:0] bytes,
+  function automatic logic in_window(input logic [AddrW-1:0] addr,
+                                     input logic [RangeBytesW-1:0] bytes,
                                      input logic [AddrW-1:0] base, input logic [AddrW-1:0] limit);
     logic [AddrW:0] last;
     last = {1'b0, addr} + (AddrW + 1)'(bytes);

@@ -45,9 +45,7 @@ module kc_regs
     output logic [NumClients-1:0] irq_o
 );
 
-  localparam int unsigned DescWords = 5;
-  localparam int unsigned WordW = 32;
-  localparam int unsigned BeatW = DescWords * WordW;
+  localparam int unsigned BeatW = DescBeatW;
   localparam int unsigned OffsetW = $clog2(ClientStride);
   localparam int unsigned LenW = $clog2(MaxBurst);
   localparam int unsigned ByteSelW = 2;

@@ -3,9 +3,8 @@
 module kc_ring
   import kc_pkg::*;
 #(
-    localparam int unsigned DescWords = 5,
     localparam int unsigned WordW = 32,
-    localparam int unsigned BeatW = DescWords * WordW,
+    localparam int unsigned BeatW = DescBeatW,
     localparam int unsigned OffsetW = $clog2(ClientStride),
     localparam int unsigned LenW = $clog2(MaxBurst)
 ) (
@@ -54,7 +53,7 @@ module kc_ring
   localparam int unsigned BurstW = $clog2(MaxBurst + 1);
   localparam int unsigned QueuePtrW = $clog2(DescQueueDepth);
   localparam int unsigned QueueCountW = $clog2(DescQueueDepth + 1);
-  localparam int unsigned ByteCountW = 11;
+  localparam int unsigned ByteCountW = RangeBytesW;
   localparam int unsigned MinRingSize = 2;
   localparam int unsigned MaxRingSize = 1 << RingIdxW;
   localparam int unsigned MaxWeight = (1 << WeightW) - 1;
