@@ -1,0 +1,270 @@
+Kaposvar-CHOL QR engine architecture
+====================================
+
+The QR engine, ``kc_qr``, reduces each least-squares problem ``[A | b]`` to
+its triangular factor by Givens rotations applied row by row. Up to 16
+problems are in flight, one in each slot, and every slot keeps two row
+contexts, so 32 independent rotation chains share one generator and one
+rotation array that accept one operation per cycle. The block has one clock,
+one reset, a 32-bit APB subordinate and one 256-bit AXI4 manager, and it
+shares its register file, client rings, square-root unit, issue arbiter,
+RAM wrappers, FIFOs and reset synchronizer with ``kc_chol``. Everything that
+is seen at the ports is given in the Kaposvar-CHOL QR engine interface
+specification.
+
+.. code-block:: text
+
+          APB                                          AXI4 manager
+           |                                             |      ^
+   +-------v--------+  descriptors   +-------------------v------+---+
+   |    kc_regs     |<-------------->|           kc_qr_dma          |
+   | kc_ring x 4    |                | read contexts, scan, landing |
+   +--+-------------+                | RAM, beat buffer, records    |
+      | kc_qr_desc                   +--+------+------+------^------+
+   +--v-------------+   bind            |scan  |landed|land  |beats
+   |  kc_qr_sched   |---------------+---v------v--+   |data  |
+   | DRR, tags,     |<--------------|  kc_qr_seq  |   |      |
+   | kept slots,    |  job end      | contexts,   |   |      |
+   | records        |               | scoreboard, |   |      |
+   +----------------+               | phases      |   |      |
+                                    +------+------+   |      |
+                                           | issue    |      |
+          +----------------+---------------+--------+ |      |
+          |                |               |        | |      |
+   +------v------+  +------v-------+  +----v------+ | |      |
+   | kc_qr_gen   |->| kc_qr_rot    |<-| kc_qr_    | | |      |
+   | d, kc_rsqrt,|  | contexts, 9  |->| rstore    | | |      |
+   | newton, c s |  | lanes, format|  | R RAM     | | |      |
+   +-------------+  +------+-------+  +----+------+ | |      |
+                           |               |        v |      |
+                           |          +----v--------+-+      |
+                           +--------->| kc_qr_back  |--------+
+                                      +-------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Registers and client queues
+     - ``kc_regs``, ``kc_ring`` (shared), ``kc_qr_desc``
+     - APB registers, four rings with prefetch, head advance, interrupts, ID;
+       ``kc_qr_desc`` decodes the QR descriptor for the shared rings
+   * - Job scheduler
+     - ``kc_qr_sched``
+     - DRR by weight over the 16 slots with cost m x n, two-slot guarantee,
+       two kept slots, job tags, ring-order records
+   * - DMA
+     - ``kc_qr_dma``
+     - read contexts, descriptor fetch, scan and column squares, landing
+       buffer, row streaming, R, x and record writes, window checks
+   * - Sequencer
+     - ``kc_qr_seq``
+     - two row contexts per slot, R-row busy and empty flags, zero skip,
+       phases of a problem, issue arbitration through ``kc_seq_arb``
+   * - Rotation generator
+     - ``kc_qr_gen``
+     - ``d = p^2 + q^2``, ``kc_rsqrt`` (shared, unchanged), one Newton step on
+       d, c and s
+   * - Rotation array
+     - ``kc_qr_rot``
+     - context rows, nine rotation lanes, loads and moves, residual terms,
+       formatting of R beats
+   * - R store
+     - ``kc_qr_rstore``
+     - R and z of 16 problems in a 1R1W RAM behind ``kc_ram_1r1w``, diagonal
+       copies, row maxima, residual sums, reciprocals, output exponents
+   * - Back substitution
+     - ``kc_qr_back``
+     - x of 16 problems, the back-substitution dot product, formatting of the
+       x beat
+
+Units talk through valid signals with packed-struct payloads from
+``kc_qr_pkg``. Inside the compute pipeline nothing stalls: every unit acts
+on an issued operation a fixed number of cycles after its issue, so the
+sequencer's scoreboard alone decides what may issue.
+
+Job flow
+--------
+
+The rings fetch and check descriptors as in ``kc_chol``, with
+``kc_qr_desc`` supplying the check ranges and the payload. The scheduler
+binds a job to a free slot and a job tag, and sends the bind to the DMA, the
+sequencer, the R store and the back-substitution unit, which clear the
+slot's state.
+
+The DMA then scans the problem. It reads every row of ``[A | b]`` once in
+bursts of up to eight beats, sums the exact squares of each of the n + 1
+columns in per-slot accumulators and writes rows 0 to 15 into the slot's 16
+landing entries (entry ``i mod 16`` for row i). When the last scan beat has
+returned it reports the shift. Rows 16 onward are streamed while the slot
+rotates: row i is read again into entry ``i mod 16`` once row i - 16 has been
+moved out, and a burst is requested when its entries are free. Each row
+written into the landing buffer is reported to the sequencer with a flag per
+element of A that is not zero (elements n to 7 count as zero).
+
+The sequencer moves landed rows in row order into the slot's two contexts
+and rotates them into R. After the last row it checks rank, requests the
+reciprocals and the residual root, chooses the output exponents, runs back
+substitution for ``OPCODE`` 1 and issues the writeback reads of R and x.
+When the last beat has left the pipeline and the DMA has ended every read of
+the job, the sequencer reports the end of the job and the slot is free for
+the next bind in the next cycle. The scheduler writes the record when the
+job's data writes have all had their responses, in ring order per client.
+
+Issued operations
+-----------------
+
+The sequencer issues at most one operation per cycle. Cycle I is the cycle
+in which ``issue_valid`` is high, and every other unit acts at a fixed
+offset from I. A value written in cycle W is seen by an operation issued in
+any cycle after W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Issued when
+     - Effect
+   * - ``QrMove``
+     - the next landed row has A elements that are not all zero and a context
+       is free
+     - landing read at I+20, context written at I+22 with ``a << sh``,
+       elements n to 7 zeroed
+   * - ``QrZeroRow``
+     - the next landed row has A elements that are all zero
+     - landing read at I+20, ``(b << sh)^2`` added to the residual sum at I+23
+   * - ``QrLoad``
+     - a context's next nonzero element is j and R row j is empty
+     - R row j written at I+22 with the context negated when ``v_j < 0``, the
+       context is consumed
+   * - ``QrRotate``
+     - a context's next nonzero element is j and R row j is loaded
+     - operands at I+1, c and s at I+19, R row read at I+18, R row and
+       context written at I+22, ``v_8^2`` added at I+23 when the new A
+       elements are all zero
+   * - ``QrRecip``
+     - full rank and ``OPCODE`` 1, once per row
+     - ``(y, h)`` of ``R_jj^2`` at I+19, stored by the R store
+   * - ``QrRoot``
+     - after rotation, once
+     - ``RN`` of the residual sum at I+19, stored by the R store
+   * - ``QrExp``
+     - after the reciprocals and the root are written
+     - output shift, ``FX`` and the returned residual at I+22
+   * - ``QrBack``
+     - ``OPCODE`` 1, full rank, i = n-1 down to 0, each after the last
+     - R row read at I+18, ``X_i`` written at I+30
+   * - ``QrWbRow``
+     - after ``QrExp``, once per row, with a write credit
+     - R row read at I+18, formatted beat to the DMA at I+21
+   * - ``QrWbX``
+     - after the last ``QrBack``, with a write credit
+     - formatted x beat to the DMA at I+21
+
+An operation's writes finish at I+23, so the sequencer counts the slot's
+operation complete from cycle I+24 (``QrDoneAt``), and a back-substitution
+step from I+31.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - I
+     - issue register; R store reads the diagonal copy and residual sum, the
+       rotation array reads context element j
+   * - I+1 to I+2
+     - generator: squares and ``d = p^2 + q^2``
+   * - I+3 to I+12
+     - ``kc_rsqrt`` on ``d >> k``
+   * - I+13 to I+16
+     - Newton step on d to 32 bits
+   * - I+17 to I+18
+     - c and s; R store reads R row j
+   * - I+19 to I+21
+     - lane products, sums, rounding and saturation
+   * - I+22
+     - R row, context and diagonal copy written
+   * - I+23
+     - residual term added
+
+A context may issue its next step in the cycle after its write-back at
+I+22 is seen by the sequencer, so the chain from issue to the next issue of
+the same context is 24 cycles against the budget of 28.
+
+Scoreboard
+----------
+
+Each slot has two contexts, older and younger, each with the index of its
+next nonzero element and an in-flight bit, and every R row has a busy bit
+and an empty flag. A context may issue step j when it is not in flight, R
+row j is not busy and, for the younger context, the older one has passed
+step j (issued it, skipped it, finished or been consumed). The busy bit is
+set at issue and cleared when the sequencer sees the write at I+22, and the
+empty flag is set at bind and cleared when the load issues. When the older
+context finishes, the younger becomes the older, and the next landed row is
+moved into the free context.
+
+The issue arbiter ``kc_seq_arb`` picks one slot per cycle among the slots
+with an operation ready, weighted by client with the age rule of
+``kc_chol``. Inside the slot the older context goes first, then the
+younger, then a move, then the operations of the end of the problem.
+
+DMA and AXI
+-----------
+
+Reads use 16 contexts, each one burst of at most eight beats with ARID equal
+to the context number, and context 15 is kept for descriptor fetches. The
+landing buffer is one 256 x 256 single-port RAM behind ``kc_ram_sp``, 16
+entries per slot. A move's read at I+20 has the port, and a row beat that
+meets it waits in a one-entry skid buffer, so ``rready`` falls only while
+that buffer is full. A row burst is requested only for free entries, so a
+landing write never waits for a move.
+
+Data beats arrive at I+21 in an eight-entry buffer whose free places are
+handed to the sequencer as write credits. Each beat is written as a
+single-beat burst on ID 0 once its address has passed the window check, and
+its response is matched to the job through an in-order queue. A job's
+data writes are finished when the response of its last beat has returned.
+Records are written on ID 1 + c as in ``kc_chol``.
+
+An SLVERR or DECERR on a row read ends only that job. The DMA reports it to
+the sequencer at once, requests no further burst for the job, drops its
+remaining beats and reports the end of its reads when every burst of the
+job has returned. The sequencer issues nothing more for the slot, waits for
+its operations in flight and ends the job without writes.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Kind
+   * - R store, 16 slots x 8 rows x 9 x 28 bits
+     - 32,256 bits
+     - 1R1W RAM, four fakeregfile_128x64 under ``KC_RAM_MACROS``
+   * - Landing buffer, 16 slots x 16 rows x 256 bits
+     - 65,536 bits
+     - single-port RAM, one fakeram7_256x256 under ``KC_RAM_MACROS``
+   * - Context rows, 16 slots x 2 x 9 x 28 bits
+     - 8,064 bits
+     - flops in arrays of 4,096 bits or less
+   * - Diagonal copies, row maxima, reciprocals, residual sums, x
+     - under 4,096 bits each array
+     - flops
+
+The element width is 28 bits and c and s carry 22 fraction bits, because a
+NumPy model of the plan's 24-bit elements and 20-bit c and s missed the
+2 LSB accuracy target on about 3% of problems with condition number up to
+1,000, while 28 and 24 bits missed none of 1,500.
