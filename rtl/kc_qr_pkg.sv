@@ -192,9 +192,6 @@ package kc_qr_pkg;
     logic [SlotW-1:0] slot;
     logic [QrColW-1:0] row;
     kc_qr_row_t data;
-    // largest magnitude of elements 0 to 7, and of element 8
-    logic [QrElemW-1:0] row_max;
-    logic [QrElemW-1:0] z_abs;
   } kc_qr_rrow_wr_t;
 
   // residual sum addition, rotation array to r store, in cycle I + QrResAddAt
