@@ -15,15 +15,26 @@ module kc_ram_sp #(
 );
 
 `ifdef KC_RAM_MACROS
-  localparam bit UseMacro = Depth == 64 && Width == 256;
+  localparam bit UseMacro64 = Depth == 64 && Width == 256;
+  localparam bit UseMacro256 = Depth == 256 && Width == 256;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit UseMacro64 = 1'b0;
+  localparam bit UseMacro256 = 1'b0;
 `endif
 
-  if (UseMacro) begin : g_macro
-    // rd_out also changes on a write, which is harmless because data is only
-    // taken in the cycle after a read
+  // rd_out of either macro also changes on a write, which is harmless because
+  // data is only taken in the cycle after a read
+  if (UseMacro64) begin : g_macro
     fakeram7_64x256 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else if (UseMacro256) begin : g_macro_256
+    fakeram7_256x256 u_macro (
         .clk    (clk_i),
         .ce_in  (req_i),
         .we_in  (we_i),
