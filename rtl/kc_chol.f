@@ -7,6 +7,7 @@ kc_rsqrt_table.sv
 kc_rsqrt.sv
 kc_slot_store.sv
 kc_ring.sv
+kc_chol_desc.sv
 kc_regs.sv
 kc_sched.sv
 kc_dma_rd.sv

@@ -77,9 +77,13 @@ module kc_chol
   logic desc_rd_req_ready;
   logic desc_rd_beat_valid;
   kc_desc_rd_beat_t desc_rd_beat;
+  logic [DescBeatW-1:0] parse_beat;
+  kc_desc_check_t parse_check;
+  logic [CholPayloadW-1:0] parse_payload;
 
   // client queues
   logic [NumClients-1:0] desc_valid;
+  logic [NumClients-1:0][$bits(kc_job_desc_t)-1:0] desc_entry;
   kc_job_desc_t [NumClients-1:0] desc;
   logic [NumClients-1:0] desc_pop;
 
@@ -176,8 +180,11 @@ module kc_chol
       .desc_rd_req_ready_i (desc_rd_req_ready),
       .desc_rd_beat_valid_i(desc_rd_beat_valid),
       .desc_rd_beat_i      (desc_rd_beat),
+      .parse_beat_o        (parse_beat),
+      .parse_check_i       (parse_check),
+      .parse_payload_i     (parse_payload),
       .desc_valid_o        (desc_valid),
-      .desc_o              (desc),
+      .desc_o              (desc_entry),
       .desc_pop_i          (desc_pop),
       .rec_ack_valid_i     (rec_ack_valid),
       .rec_ack_i           (rec_ack),
@@ -185,6 +192,19 @@ module kc_chol
       .rec_pending_i       (rec_pending),
       .irq_o               (irq_o)
   );
+
+  // descriptor decode
+  kc_chol_desc u_desc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .beat_i   (parse_beat),
+      .check_o  (parse_check),
+      .payload_o(parse_payload)
+  );
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_desc
+    assign desc[c] = kc_job_desc_t'(desc_entry[c]);
+  end
 
   // job scheduler
   kc_sched u_sched (

@@ -3,7 +3,20 @@
 module kc_regs
   import kc_pkg::*;
 #(
-    parameter int unsigned NumDotUnits = NumDot
+    parameter int unsigned PayloadW = CholPayloadW,
+    parameter logic [ApbDataW-1:0] BlockId = BlockIdValue,
+    // only the default ConfigValue reads these two
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NumDotUnits = NumDot,
+    localparam int unsigned ConfigFieldW = 8,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter logic [ApbDataW-1:0] ConfigValue = {
+      ConfigFieldW'(NumClients),
+      ConfigFieldW'(NumTags),
+      ConfigFieldW'(NumDotUnits),
+      ConfigFieldW'(NumSlots)
+    },
+    localparam int unsigned EntryW = DescHeadW + PayloadW
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -32,9 +45,13 @@ module kc_regs
     input logic             desc_rd_beat_valid_i,
     input kc_desc_rd_beat_t desc_rd_beat_i,
 
-    output logic         [NumClients-1:0] desc_valid_o,
-    output kc_job_desc_t [NumClients-1:0] desc_o,
-    input  logic         [NumClients-1:0] desc_pop_i,
+    output logic           [DescBeatW-1:0] parse_beat_o,
+    input  kc_desc_check_t                 parse_check_i,
+    input  logic           [ PayloadW-1:0] parse_payload_i,
+
+    output logic [NumClients-1:0]             desc_valid_o,
+    output logic [NumClients-1:0][EntryW-1:0] desc_o,
+    input  logic [NumClients-1:0]             desc_pop_i,
 
     input logic        rec_ack_valid_i,
     input kc_rec_ack_t rec_ack_i,
@@ -45,20 +62,12 @@ module kc_regs
     output logic [NumClients-1:0] irq_o
 );
 
-  localparam int unsigned BeatW = DescBeatW;
   localparam int unsigned OffsetW = $clog2(ClientStride);
   localparam int unsigned LenW = $clog2(MaxBurst);
   localparam int unsigned ByteSelW = 2;
   localparam int unsigned GlobalSpan = 'h10;
   localparam int unsigned ClientSpan = NumClients * ClientStride;
   localparam logic [3:0] FullStrobe = 4'hf;
-  localparam int unsigned ConfigFieldW = 8;
-  localparam logic [ApbDataW-1:0] ConfigValue = {
-    ConfigFieldW'(NumClients),
-    ConfigFieldW'(NumTags),
-    ConfigFieldW'(NumDotUnits),
-    ConfigFieldW'(NumSlots)
-  };
 
   // apb access
   logic ready_q;
@@ -92,7 +101,7 @@ module kc_regs
 
   always_comb begin
     unique case (paddr_i[OffsetW-1:0])
-      RegId[OffsetW-1:0]: global_rdata = BlockIdValue;
+      RegId[OffsetW-1:0]: global_rdata = BlockId;
       RegInstance[OffsetW-1:0]: global_rdata = ApbDataW'(inst_id_i);
       RegConfig[OffsetW-1:0]: global_rdata = ConfigValue;
       RegIrqSummary[OffsetW-1:0]: global_rdata = ApbDataW'(irq_o);
@@ -127,7 +136,7 @@ module kc_regs
   // descriptor beats, registered before the parse
   logic beat_valid_q;
   logic [ClientW-1:0] beat_client_q;
-  logic [BeatW-1:0] beat_data_q;
+  logic [DescBeatW-1:0] beat_data_q;
   logic beat_err_q, beat_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,8 +156,11 @@ module kc_regs
   end
 
   always_ff @(posedge clk_i) begin
-    if (desc_rd_beat_valid_i) beat_data_q <= desc_rd_beat_i.data[BeatW-1:0];
+    if (desc_rd_beat_valid_i) beat_data_q <= desc_rd_beat_i.data[DescBeatW-1:0];
   end
+
+  // the block decodes the beat once for every ring
+  assign parse_beat_o = beat_data_q;
 
   // client ring engines
   logic [NumClients-1:0] fetch_valid, fetch_take;
@@ -156,7 +168,9 @@ module kc_regs
   logic [NumClients-1:0][ LenW-1:0] fetch_len;
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_ring
-    kc_ring u_ring (
+    kc_ring #(
+        .PayloadW(PayloadW)
+    ) u_ring (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .reg_valid_i    (ring_valid[c]),
@@ -172,7 +186,8 @@ module kc_regs
         .fetch_len_o    (fetch_len[c]),
         .fetch_take_i   (fetch_take[c]),
         .beat_valid_i   (beat_valid_q && (beat_client_q == ClientW'(c))),
-        .beat_data_i    (beat_data_q),
+        .beat_check_i   (parse_check_i),
+        .beat_payload_i (parse_payload_i),
         .beat_err_i     (beat_err_q),
         .beat_last_i    (beat_last_q),
         .desc_valid_o   (desc_valid_o[c]),

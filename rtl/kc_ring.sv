@@ -3,8 +3,8 @@
 module kc_ring
   import kc_pkg::*;
 #(
-    localparam int unsigned WordW = 32,
-    localparam int unsigned BeatW = DescBeatW,
+    parameter int unsigned PayloadW = CholPayloadW,
+    localparam int unsigned EntryW = DescHeadW + PayloadW,
     localparam int unsigned OffsetW = $clog2(ClientStride),
     localparam int unsigned LenW = $clog2(MaxBurst)
 ) (
@@ -26,17 +26,15 @@ module kc_ring
     output logic [ LenW-1:0] fetch_len_o,
     input  logic             fetch_take_i,
 
-    input logic             beat_valid_i,
-    // the upper half of word 1 is ignored
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [BeatW-1:0] beat_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic             beat_err_i,
-    input logic             beat_last_i,
+    input logic                          beat_valid_i,
+    input kc_desc_check_t                beat_check_i,
+    input logic           [PayloadW-1:0] beat_payload_i,
+    input logic                          beat_err_i,
+    input logic                          beat_last_i,
 
-    output logic         desc_valid_o,
-    output kc_job_desc_t desc_o,
-    input  logic         desc_pop_i,
+    output logic              desc_valid_o,
+    output logic [EntryW-1:0] desc_o,
+    input  logic              desc_pop_i,
 
     input logic rec_ack_valid_i,
     input logic rec_ack_err_i,
@@ -53,11 +51,9 @@ module kc_ring
   localparam int unsigned BurstW = $clog2(MaxBurst + 1);
   localparam int unsigned QueuePtrW = $clog2(DescQueueDepth);
   localparam int unsigned QueueCountW = $clog2(DescQueueDepth + 1);
-  localparam int unsigned ByteCountW = RangeBytesW;
   localparam int unsigned MinRingSize = 2;
   localparam int unsigned MaxRingSize = 1 << RingIdxW;
   localparam int unsigned MaxWeight = (1 << WeightW) - 1;
-  localparam int unsigned MaxAfrac = 14;
 
   // register state
   logic enable_q, enable_d;
@@ -90,8 +86,8 @@ module kc_ring
   logic [BurstW-1:0] reserved_q, reserved_d;
 
   // queue
-  kc_job_desc_t queue_q[DescQueueDepth];
-  kc_job_desc_t front_q, front_d;
+  logic [EntryW-1:0] queue_q[DescQueueDepth];
+  logic [EntryW-1:0] front_q, front_d;
   logic [QueuePtrW-1:0] rd_ptr_q, rd_ptr_d, wr_ptr_q, wr_ptr_d;
   logic [QueueCountW-1:0] count_q, count_d;
   logic [QueueCountW-1:0] spec_q, spec_d;
@@ -184,38 +180,10 @@ module kc_ring
   assign stop = disable_write || (halt_now && enable_q);
   assign pop = desc_pop_i && desc_valid_o;
 
-  // descriptor parse
-  logic [AddrW-1:0] parse_a_addr, parse_l_addr, parse_b_addr;
-  // reserved descriptor bits are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  kc_desc_ctrl_t parse_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [OrderW-1:0] parse_order;
-  logic parse_solve, parse_bad;
-  logic [ByteCountW-1:0] parse_a_bytes, parse_l_bytes, parse_b_bytes;
-
-  always_comb begin
-    parse_ctrl = kc_desc_ctrl_t'(beat_data_i[0*WordW+:WordW]);
-    parse_a_addr = beat_data_i[2*WordW+:WordW];
-    parse_l_addr = beat_data_i[3*WordW+:WordW];
-    parse_b_addr = beat_data_i[4*WordW+:WordW];
-    parse_order = parse_ctrl.order;
-    parse_solve = parse_ctrl.opcode == OpSolve;
-    parse_bad = ((parse_ctrl.opcode != OpFactor) && !parse_solve) || (parse_order == '0) ||
-        (parse_order > OrderW'(MaxOrder)) || parse_ctrl.afrac[0] ||
-        (parse_ctrl.afrac > FracW'(MaxAfrac)) || (parse_a_addr[EntryShift-1:0] != '0) ||
-        (parse_l_addr[EntryShift-1:0] != '0) ||
-        (parse_solve && ((parse_ctrl.nrhs == '0) || (parse_ctrl.nrhs > NrhsW'(MaxRhs)) ||
-                         (parse_b_addr[EntryShift-1:0] != '0)));
-    parse_b_bytes = parse_solve ? ByteCountW'(parse_ctrl.nrhs) << EntryShift : '0;
-    parse_a_bytes = ByteCountW'(parse_order) * (ByteCountW'(parse_order) + ByteCountW'(1));
-    parse_l_bytes = ByteCountW'(recip_offset(parse_order)) + (ByteCountW'(parse_order) << 2);
-  end
-
   // parse stage register
-  logic parse_valid_q, parse_err_q, parse_last_q, parse_bad_q;
-  logic [ByteCountW-1:0] parse_a_bytes_q, parse_l_bytes_q, parse_b_bytes_q;
-  kc_job_desc_t parse_desc_q;
+  logic parse_valid_q, parse_err_q, parse_last_q;
+  kc_desc_check_t parse_check_q;
+  logic [PayloadW-1:0] parse_payload_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,56 +199,42 @@ module kc_ring
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
-      parse_bad_q <= parse_bad;
-      parse_a_bytes_q <= parse_a_bytes;
-      parse_l_bytes_q <= parse_l_bytes;
-      parse_b_bytes_q <= parse_b_bytes;
-      parse_desc_q.pre_status <= StDone;
-      parse_desc_q.ring_idx <= '0;
-      parse_desc_q.phase <= 1'b0;
-      parse_desc_q.opcode <= kc_opcode_e'(parse_ctrl.opcode);
-      parse_desc_q.order <= parse_order;
-      parse_desc_q.afrac <= parse_ctrl.afrac;
-      parse_desc_q.nrhs <= parse_ctrl.nrhs;
-      parse_desc_q.bfrac <= parse_ctrl.bfrac;
-      parse_desc_q.user_tag <= beat_data_i[1*WordW+:UserTagW];
-      parse_desc_q.a_addr <= parse_a_addr;
-      parse_desc_q.l_addr <= parse_l_addr;
-      parse_desc_q.b_addr <= parse_b_addr;
+      parse_check_q   <= beat_check_i;
+      parse_payload_q <= beat_payload_i;
     end
   end
 
   // window check stage
   logic [AddrW-1:0] win_base_addr, win_limit_addr;
-  logic a_inside, l_inside, b_inside;
-  kc_job_desc_t check_desc;
+  logic [NumRanges-1:0] range_inside;
+  kc_status_e check_status;
+  logic [EntryW-1:0] check_entry;
 
   assign win_base_addr = {win_base_q, EntryShift'(0)};
   assign win_limit_addr = {win_limit_q, EntryShift'(0)};
   assign check_valid = parse_valid_q;
   assign check_err = parse_err_q;
   assign check_last = parse_last_q;
-  assign a_inside = in_window(parse_desc_q.a_addr, parse_a_bytes_q, win_base_addr, win_limit_addr);
-  assign l_inside = in_window(parse_desc_q.l_addr, parse_l_bytes_q, win_base_addr, win_limit_addr);
-  // a factor job has no b range to check
-  assign b_inside = (parse_b_bytes_q == '0) || in_window(
-      parse_desc_q.b_addr, parse_b_bytes_q, win_base_addr, win_limit_addr
-  );
+
+  for (genvar r = 0; r < NumRanges; r++) begin : gen_range
+    assign range_inside[r] = !parse_check_q.range[r].check || in_window(
+        parse_check_q.range[r].addr, parse_check_q.range[r].bytes, win_base_addr, win_limit_addr
+    );
+  end
 
   always_comb begin
-    check_desc = parse_desc_q;
-    check_desc.ring_idx = burst_idx_q;
-    check_desc.phase = burst_phase_q;
-    if (parse_bad_q) begin
-      check_desc.pre_status = StBadDesc;
-    end else if (!a_inside || !l_inside || !b_inside) begin
-      check_desc.pre_status = StWindowErr;
+    if (parse_check_q.bad) begin
+      check_status = StBadDesc;
+    end else if (!(&range_inside)) begin
+      check_status = StWindowErr;
     end else begin
-      check_desc.pre_status = StDone;
+      check_status = StDone;
     end
   end
 
-  assign push   = check_valid && !check_err && enable_q && !stop;
+  assign check_entry = {check_status, burst_idx_q, burst_phase_q, parse_payload_q};
+
+  assign push = check_valid && !check_err && enable_q && !stop;
   assign commit = check_valid && check_last && push;
 
   // fetch decision
@@ -442,7 +396,7 @@ module kc_ring
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[wr_ptr_q] <= check_desc;
+    if (push) queue_q[wr_ptr_q] <= check_entry;
   end
 
   // registered head
@@ -451,7 +405,7 @@ module kc_ring
   // forwarded.
   always_comb begin
     front_d = pop ? queue_q[rd_ptr_q+QueuePtrW'(1)] : queue_q[rd_ptr_q];
-    if (push && (wr_ptr_q == rd_ptr_d)) front_d = check_desc;
+    if (push && (wr_ptr_q == rd_ptr_d)) front_d = check_entry;
   end
 
   always_ff @(posedge clk_i) begin
@@ -573,9 +527,6 @@ module kc_ring
   `KC_ASSERT(ring_last_reserved_a, check_valid && check_last |-> reserved_q == BurstW'(1))
   `KC_ASSERT(ring_pop_valid_a, desc_pop_i |-> desc_valid_o)
   `KC_ASSERT(ring_front_a, desc_valid_o |-> desc_o == queue_q[rd_ptr_q])
-  `KC_ASSERT(
-      ring_solve_shape_a,
-      push && check_desc.pre_status == StDone && check_desc.opcode == OpSolve |-> check_desc.nrhs != '0 && check_desc.nrhs <= NrhsW'(MaxRhs) && check_desc.b_addr[EntryShift-1:0] == '0)
   `KC_ASSERT(ring_head_behind_disp_a, rec_ack_valid_i |-> head_q != disp_q)
   `KC_ASSERT(ring_one_fetch_a, prepare |-> !pending_q && !inflight_q)
   `KC_ASSERT(ring_take_pending_a, fetch_take_i |-> pending_q)
