@@ -53,8 +53,11 @@ Units
      - Top level, reset synchronizer and wiring
    * - ``kc_regs``, ``kc_ring``
      - APB register file, one ring engine per client with a 16-entry
-       descriptor prefetch queue, descriptor parse and window checks, head
-       advance, interrupts, enable, halt and drain
+       descriptor prefetch queue, window checks, head advance, interrupts,
+       enable, halt and drain
+   * - ``kc_chol_desc``
+     - Descriptor decode of the Cholesky block, shape checks and the A, L
+       and B address ranges
    * - ``kc_sched``
      - Deficit round robin dispatch, 48 job tags, landing-frame and slot
        allocation, two-slot guarantee, completion in ring order per client,
@@ -86,7 +89,11 @@ Job flow
 --------
 
 A client writes descriptors into its ring and advances ``TAIL``. Its ring
-engine reads new entries into the prefetch queue and parses them. The
+engine reads new entries into the prefetch queue. Each fetched entry is decoded
+once by ``kc_chol_desc``, which flags a bad descriptor and lists the address
+ranges that the job touches. The ring engine checks those ranges against the
+client's window and queues the job fields unchanged. The decoder is specific to
+this block, while ``kc_regs`` and ``kc_ring`` are shared with other blocks. The
 scheduler dispatches the head of a queue, gives the job a tag and a landing
 frame, and asks the DMA to read the packed triangle into the frame. A
 descriptor that failed its checks takes a tag but no frame and completes at
