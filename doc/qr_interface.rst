@@ -226,7 +226,7 @@ k, the smallest that leaves ``d >> k`` below ``2^48``, and k = 0 otherwise.
 * Let ``b = bitlen(d >> k)`` and ``E = b - 16`` when b is even, ``E = b - 15``
   when b is odd. The mantissa m is ``(d >> k) << -E`` when E <= 0 and ``((d >>
   k) + 2^(E-1)) >> E`` when E > 0. When that rounding gives ``m = 2^16``, m
-  becomes ``2^14`` and E grows by 2. Then ``h = E / 2 + k / 2``. and ``E = b - 16`` when b is even, ``E = b - 15``
+  becomes ``2^14`` and E grows by 2. Then ``h = E / 2 + k / 2``.
 * The seed table has entries ``T[i] = floor(2^10 * sqrt(128 / (i + 0.5)) +
   0.5)`` for i from 32 to 127, computed in double precision. With ``y0 = T[m
   >> 9]``: ``t0 = (m * y0 * y0) >> 16``, ``y1 = (y0 * (3 * 2^20 - t0)) >>
