@@ -5,6 +5,7 @@ lint_off -rule SYNCASYNCNET
 
 // the package also carries register offsets and limits for the software view and the testbench
 lint_off -rule UNUSEDPARAM -file "*kc_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
 
 // the dma units still pass 11-bit byte counts to in_window, which zero-extends them
 lint_off -rule WIDTHEXPAND -file "*kc_dma_rd.sv" -match "*in_window*"
