@@ -28,7 +28,10 @@ module kc_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
     logic [PaddedW-1:0] wdata_pad;
+    // padding bits of the last macro are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PaddedW-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign wdata_pad = PaddedW'(wdata_i);
 
@@ -49,10 +52,7 @@ module kc_ram_1r1w #(
       );
     end
 
-    // padding bits of the last macro are written as zero and never read
-    /* verilator lint_off UNUSEDSIGNAL */
     assign rdata_o = rdata_pad[Width-1:0];
-    /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_model
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
