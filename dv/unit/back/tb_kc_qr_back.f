@@ -1,0 +1,5 @@
+../../../rtl/kc_pkg.sv
+../../../rtl/kc_qr_pkg.sv
+../../../rtl/kc_qr_back_step.sv
+../../../rtl/kc_qr_back.sv
+tb_kc_qr_back.sv
