@@ -28,7 +28,7 @@ module kc_qr_back
   localparam int unsigned OutMagW = ElemOutW - 1;
   localparam int unsigned HalfW = QrXW + 2;
 
-  // x beat, read of the slot's x then three registered steps up to beat_o
+  // x beat steps
   localparam int unsigned BeatSteps = 3;
   localparam int unsigned BeatReadAt = QrBeatAt - BeatSteps;
 

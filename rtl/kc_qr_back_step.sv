@@ -43,7 +43,7 @@ module kc_qr_back_step
   localparam int unsigned ProdW = QrBackW + QrYW + 1;
   localparam int unsigned RoundShiftW = $clog2(ProdW);
 
-  // rounding of x_i: + 2^(29 + h) then >> (30 + h)
+  // x_i rounds at bit 29 + h
   localparam int unsigned RoundBase = 29;
 
   localparam logic signed [QrBackW-1:0] TMax = {1'b0, {(QrBackW - 1) {1'b1}}};

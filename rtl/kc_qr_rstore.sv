@@ -39,7 +39,7 @@ module kc_qr_rstore
   localparam int unsigned OutMagW = 15;
   localparam logic [15:0] OutMax = 16'h7fff;
 
-  // exponent choice, read of the slot's state then seven registered steps up to exp_o
+  // exponent steps
   localparam int unsigned ExpSteps = 7;
   localparam int unsigned ExpReadAt = QrWriteAt - ExpSteps;
   localparam int unsigned MaxGroups = 3;
@@ -197,7 +197,7 @@ module kc_qr_rstore
 
   // slot format and reciprocal at I+19
   always_ff @(posedge clk_i) begin
-    if (row_read) begin
+    if (stage_valid_q[QrRowReadAt]) begin
       fmt_o   <= fmt_q[stage_q[QrRowReadAt].slot];
       recip_o <= recip_q[stage_q[QrRowReadAt].slot][stage_q[QrRowReadAt].col];
     end
@@ -328,7 +328,8 @@ module kc_qr_rstore
     end
   end
 
-  // read the slot's rows, reciprocals and root
+  // The slot is read at I+15 rather than at issue, so row maxima that are still settling from a
+  // write just before the QrExp are complete.
   always_ff @(posedge clk_i) begin
     if (exp_at[0]) begin
       for (int row = 0; row < QrMaxCols; row++) begin
