@@ -23,6 +23,7 @@ module kc_qr_back
 );
 
   localparam int unsigned NumStages = QrBeatAt - 1;
+  localparam int unsigned RowAt = QrRowReadAt + 1;
   localparam int unsigned LenW = $clog2(QrXW + 1);
   localparam int unsigned ElemOutW = 16;
   localparam int unsigned OutMagW = ElemOutW - 1;
@@ -117,20 +118,20 @@ module kc_qr_back
       end
     end
 
-    assign step_x[col] = x_q[stage_q[QrGenOutAt].slot];
+    assign step_x[col] = x_q[stage_q[RowAt].slot];
     assign beat_x[col] = x_q[stage_q[BeatReadAt].slot];
   end
 
   // back substitution step
-  assign step_valid = stage_valid_q[QrGenOutAt] && stage_q[QrGenOutAt].op == QrBack;
+  assign step_valid = stage_valid_q[RowAt] && stage_q[RowAt].op == QrBack;
 
   kc_qr_back_step u_step (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (step_valid),
-      .in_slot_i  (stage_q[QrGenOutAt].slot),
-      .in_col_i   (stage_q[QrGenOutAt].col),
-      .in_cols_i  (stage_q[QrGenOutAt].cols),
+      .in_slot_i  (stage_q[RowAt].slot),
+      .in_col_i   (stage_q[RowAt].col),
+      .in_cols_i  (stage_q[RowAt].cols),
       .rrow_i     (rrow_i),
       .recip_i    (recip_i),
       .fx_i       (fmt_i.fx),
@@ -315,7 +316,7 @@ module kc_qr_back
     end else begin
       if (bind_valid_i) chk_written_q[bind_i.slot] <= '0;
       if (step_out_valid) chk_written_q[step_out_slot][step_out_col] <= 1'b1;
-      if (step_valid) chk_busy_q[stage_q[QrGenOutAt].slot] <= 1'b1;
+      if (step_valid) chk_busy_q[stage_q[RowAt].slot] <= 1'b1;
       if (step_out_valid) chk_busy_q[step_out_slot] <= 1'b0;
     end
   end
@@ -325,15 +326,15 @@ module kc_qr_back
     if (mag_valid_q) chk_settling[mag_slot_q] = 1'b1;
     if (top_valid_q) chk_settling[top_slot_q] = 1'b1;
     if (base_valid_q) chk_settling[base_slot_q] = 1'b1;
-    chk_cols  = (QrMaxCols'(1) << stage_q[QrGenOutAt].cols) - QrMaxCols'(1);
-    chk_lanes = chk_cols & ~((QrMaxCols'(2) << stage_q[QrGenOutAt].col) - QrMaxCols'(1));
+    chk_cols  = (QrMaxCols'(1) << stage_q[RowAt].cols) - QrMaxCols'(1);
+    chk_lanes = chk_cols & ~((QrMaxCols'(2) << stage_q[RowAt].col) - QrMaxCols'(1));
   end
 
   // each step follows the end of the one before it and reads only x written by earlier steps
-  `KC_ASSERT(back_step_one_at_a_time_a, step_valid |-> !chk_busy_q[stage_q[QrGenOutAt].slot])
+  `KC_ASSERT(back_step_one_at_a_time_a, step_valid |-> !chk_busy_q[stage_q[RowAt].slot])
   `KC_ASSERT(
       back_step_order_a,
-      step_valid |-> (chk_written_q[stage_q[QrGenOutAt].slot] & chk_lanes) == chk_lanes && !chk_written_q[stage_q[QrGenOutAt].slot][stage_q[QrGenOutAt].col])
+      step_valid |-> (chk_written_q[stage_q[RowAt].slot] & chk_lanes) == chk_lanes && !chk_written_q[stage_q[RowAt].slot][stage_q[RowAt].col])
   `KC_ASSERT(back_step_inputs_known_a, step_valid |-> !$isunknown({rrow_i, recip_i, fmt_i.fx}))
   `KC_ASSERT(
       back_beat_after_steps_a,

@@ -21,7 +21,7 @@ module kc_qr_back_step
     output logic                                   out_sat_o
 );
 
-  localparam int unsigned NumSteps = QrBackWriteAt - QrGenOutAt;
+  localparam int unsigned NumSteps = QrBackWriteAt - QrRowReadAt - 1;
 
   // products are split into 16-bit pieces of the wide operand
   localparam int unsigned PartW = 16;
