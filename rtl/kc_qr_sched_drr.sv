@@ -1,0 +1,121 @@
+`include "kc_assert.svh"
+
+module kc_qr_sched_drr
+  import kc_pkg::*;
+  import kc_qr_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic [NumClients-1:0][WeightW-1:0] weight_i,
+    input  logic [NumClients-1:0]              work_i,
+    input  logic [NumClients-1:0]              ready_i,
+    input  logic [NumClients-1:0]              urgent_i,
+    input  logic [NumClients-1:0][QrCostW-1:0] cost_i,
+    output logic                               grant_valid_o,
+    output logic [   ClientW-1:0]              grant_client_o
+);
+
+  // one quantum pays the largest job, m x n = 512
+  localparam int unsigned MaxJobCost = QrMaxRows * QrMaxCols;
+  localparam int unsigned QuantumShift = $clog2(MaxJobCost);
+  localparam int unsigned MaxQuantum = ((1 << WeightW) - 1) * MaxJobCost;
+  localparam int unsigned CreditLimit = MaxQuantum + MaxJobCost;
+  localparam int unsigned DeficitW = $clog2(CreditLimit) + 2;
+
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  localparam deficit_t DebtLimit = -deficit_t'(CreditLimit);
+
+  deficit_t [NumClients-1:0] deficit_q;
+  deficit_t [NumClients-1:0] deficit_d;
+
+  logic [NumClients-1:0] in_credit;
+  logic [NumClients-1:0] pool;
+  logic refill;
+
+  // candidates
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      in_credit[c] = ready_i[c] && (deficit_q[c] >= deficit_t'(cost_i[c]));
+    end
+    pool = (urgent_i != '0) ? urgent_i : in_credit;
+    grant_valid_o = (pool != '0);
+    refill = (ready_i != '0) && !grant_valid_o;
+  end
+
+  kc_qr_sched_rr u_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pool),
+      .advance_i(grant_valid_o),
+      .pick_o   (grant_client_o)
+  );
+
+  // deficits
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      logic [WeightW-1:0] weight;
+      deficit_t quantum;
+      deficit_t topped;
+      deficit_t charged;
+
+      // a weight of 0 is never written, and counts as 1 to keep every client moving
+      weight = (weight_i[c] == '0) ? WeightW'(1) : weight_i[c];
+      quantum = deficit_t'({weight, QuantumShift'(0)});
+      topped = deficit_q[c] + quantum;
+      charged = deficit_q[c] - deficit_t'(cost_i[c]);
+
+      deficit_d[c] = deficit_q[c];
+      if (refill) begin
+        if (work_i[c]) begin
+          deficit_d[c] = (topped > quantum + deficit_t'(MaxJobCost)) ?
+              quantum + deficit_t'(MaxJobCost) : topped;
+        end else if (deficit_q[c] > 0) begin
+          deficit_d[c] = '0;
+        end
+      end else if (grant_valid_o && (grant_client_o == ClientW'(c))) begin
+        deficit_d[c] = (charged < DebtLimit) ? DebtLimit : charged;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+    end
+  end
+
+  // grants
+  `KC_ASSERT_KNOWN(drr_grant_valid_known_a, grant_valid_o)
+  `KC_ASSERT(drr_grant_ready_a, grant_valid_o |-> ready_i[grant_client_o])
+  `KC_ASSERT(drr_urgent_ready_a, (urgent_i & ~ready_i) == '0)
+  `KC_ASSERT(drr_ready_work_a, (ready_i & ~work_i) == '0)
+  `KC_ASSERT(drr_urgent_first_a, grant_valid_o && (urgent_i != '0) |-> urgent_i[grant_client_o])
+  `KC_ASSERT(
+      drr_paid_a,
+      grant_valid_o && (urgent_i == '0) |-> deficit_q[grant_client_o] >= deficit_t'(cost_i[grant_client_o]))
+  `KC_ASSERT(drr_progress_a, (ready_i != '0) |-> grant_valid_o || refill)
+
+  // deficit range
+  for (genvar c = 0; c < NumClients; c++) begin : g_range
+    `KC_ASSERT(drr_deficit_range_a,
+               deficit_q[c] >= DebtLimit && deficit_q[c] <= deficit_t'(CreditLimit))
+  end
+
+  // a refill always lets a client out of debt pay its next job
+  for (genvar c = 0; c < NumClients; c++) begin : g_refill
+    `KC_ASSERT(drr_refill_pays_a,
+               refill && work_i[c] && (deficit_q[c] >= 0) && (cost_i[c] <= QrCostW'(MaxJobCost))
+               |=> deficit_q[c] >= deficit_t'($past(
+                   cost_i[c]
+               )))
+  end
+
+  `KC_COVER(drr_refill_c, refill)
+  `KC_COVER(drr_urgent_grant_c, grant_valid_o && (urgent_i != '0) && (in_credit != urgent_i))
+  `KC_COVER(drr_debt_c, deficit_q[0] < 0)
+  `KC_COVER(drr_all_in_credit_c, in_credit == '1)
+
+endmodule
