@@ -1,0 +1,308 @@
+`include "kc_assert.svh"
+
+module kc_qr_sched_rec
+  import kc_pkg::*;
+  import kc_qr_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          dispatch_valid_i,
+    input  logic            [ClientW-1:0] dispatch_client_i,
+    input  logic            [ QrTagW-1:0] dispatch_tag_i,
+    input  kc_qr_job_desc_t               dispatch_desc_i,
+    input  logic                          job_end_valid_i,
+    input  kc_qr_job_end_t                job_end_i,
+    input  logic            [ QrTagW-1:0] job_end_tag_i,
+    input  logic                          wr_done_valid_i,
+    input  kc_qr_wr_done_t                wr_done_i,
+    output logic                          rec_req_valid_o,
+    output kc_qr_rec_req_t                rec_req_o,
+    input  logic                          rec_req_ready_i,
+    output logic                          release_valid_o,
+    output logic            [ QrTagW-1:0] release_tag_o
+);
+
+  localparam int unsigned OrderCountW = $clog2(QrMaxTagsPerClient + 1);
+  localparam int unsigned FailColW = $bits(job_end_i.fail_col);
+  localparam int unsigned RecFailColW = $bits(rec_req_o.word0.fail_col);
+
+  // what a finished job returns, zero for a read error
+  typedef struct packed {
+    kc_status_e status;
+    logic [FailColW-1:0] fail_col;
+    logic sat;
+    logic signed [QrRecExpW-1:0] r_exp;
+    logic signed [QrRecExpW-1:0] x_exp;
+    logic [15:0] residual;
+  } result_t;
+
+  // job flags
+  logic [QrNumTags-1:0] early_q;
+  logic [QrNumTags-1:0] ended_q;
+  logic [QrNumTags-1:0] written_q;
+  logic [QrNumTags-1:0] needs_write_q;
+  logic [QrNumTags-1:0] write_err_q;
+  logic [QrNumTags-1:0] complete;
+
+  // job fields
+  logic [QrNumTags-1:0][RingIdxW-1:0] ring_idx_q;
+  logic [QrNumTags-1:0] phase_q;
+  logic [QrNumTags-1:0][UserTagW-1:0] user_tag_q;
+  kc_status_e [QrNumTags-1:0] pre_status_q;
+  result_t [QrNumTags-1:0] result_q;
+
+  result_t end_result;
+
+  always_comb begin
+    end_result = '0;
+    if (!job_end_i.rd_err) begin
+      end_result.status = job_end_i.rank_def ? StNotPd : StDone;
+      end_result.fail_col = job_end_i.rank_def ? job_end_i.fail_col : '0;
+      end_result.sat = job_end_i.sat;
+      end_result.r_exp = job_end_i.r_exp;
+      end_result.x_exp = job_end_i.x_exp;
+      end_result.residual = job_end_i.residual;
+    end else begin
+      end_result.status = StReadErr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+      ended_q <= '0;
+      written_q <= '0;
+      needs_write_q <= '0;
+      write_err_q <= '0;
+    end else begin
+      if (dispatch_valid_i) begin
+        early_q[dispatch_tag_i] <= (dispatch_desc_i.pre_status != StDone);
+        ended_q[dispatch_tag_i] <= 1'b0;
+        written_q[dispatch_tag_i] <= 1'b0;
+        needs_write_q[dispatch_tag_i] <= 1'b0;
+        write_err_q[dispatch_tag_i] <= 1'b0;
+      end
+      if (job_end_valid_i) begin
+        ended_q[job_end_tag_i] <= 1'b1;
+        needs_write_q[job_end_tag_i] <= job_end_i.has_writes;
+      end
+      if (wr_done_valid_i) begin
+        written_q[wr_done_i.tag]   <= 1'b1;
+        write_err_q[wr_done_i.tag] <= wr_done_i.wr_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch_valid_i) begin
+      ring_idx_q[dispatch_tag_i] <= dispatch_desc_i.ring_idx;
+      phase_q[dispatch_tag_i] <= dispatch_desc_i.phase;
+      user_tag_q[dispatch_tag_i] <= dispatch_desc_i.user_tag;
+      pre_status_q[dispatch_tag_i] <= dispatch_desc_i.pre_status;
+    end
+    if (job_end_valid_i) result_q[job_end_tag_i] <= end_result;
+  end
+
+  assign complete = early_q | (ended_q & (~needs_write_q | written_q));
+
+  // ring order per client
+  logic [NumClients-1:0] order_push;
+  logic [NumClients-1:0] order_push_ready;
+  logic [NumClients-1:0] order_valid;
+  logic [NumClients-1:0] order_pop;
+  logic [NumClients-1:0][QrTagW-1:0] order_head;
+  logic [NumClients-1:0][OrderCountW-1:0] order_count;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_order
+    assign order_push[c] = dispatch_valid_i && (dispatch_client_i == ClientW'(c));
+
+    kc_fifo #(
+        .Width(QrTagW),
+        .Depth(QrMaxTagsPerClient)
+    ) u_order (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(order_push[c]),
+        .push_ready_o(order_push_ready[c]),
+        .push_data_i (dispatch_tag_i),
+        .pop_valid_o (order_valid[c]),
+        .pop_ready_i (order_pop[c]),
+        .pop_data_o  (order_head[c]),
+        .count_o     (order_count[c])
+    );
+  end
+
+  // record choice
+  logic rec_valid_q;
+  kc_qr_rec_req_t rec_q;
+  logic [QrTagW-1:0] rec_tag_q;
+
+  logic [NumClients-1:0] head_done;
+  logic load;
+  logic [ClientW-1:0] pick;
+  logic [QrTagW-1:0] pick_tag;
+  kc_qr_rec_req_t record;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      head_done[c] = order_valid[c] && complete[order_head[c]];
+    end
+    load = (head_done != '0) && (!rec_valid_q || rec_req_ready_i);
+  end
+
+  kc_qr_sched_rr u_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(head_done),
+      .advance_i(load),
+      .pick_o   (pick)
+  );
+
+  always_comb begin
+    pick_tag = order_head[pick];
+    order_pop = '0;
+    order_pop[pick] = load;
+  end
+
+  // record words
+  always_comb begin
+    result_t result;
+    logic ran;
+
+    ran = !early_q[pick_tag];
+    result = ran ? result_q[pick_tag] : '0;
+
+    record = '0;
+    record.client = pick;
+    record.ring_idx = ring_idx_q[pick_tag];
+    record.word0.phase = phase_q[pick_tag];
+    record.word0.sat = result.sat;
+    record.word0.fail_col = RecFailColW'(result.fail_col);
+    record.word0.r_exp = result.r_exp;
+    record.word0.x_exp = result.x_exp;
+    record.word1.residual = result.residual;
+    record.word1.user_tag = user_tag_q[pick_tag];
+    if (!ran) begin
+      record.word0.status = pre_status_q[pick_tag];
+    end else if (write_err_q[pick_tag] && (result.status != StReadErr)) begin
+      record.word0.status = StWriteErr;
+    end else begin
+      record.word0.status = result.status;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (load) begin
+      rec_valid_q <= 1'b1;
+    end else if (rec_req_ready_i) begin
+      rec_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      rec_q <= record;
+      rec_tag_q <= pick_tag;
+    end
+  end
+
+  assign rec_req_valid_o = rec_valid_q;
+  assign rec_req_o = rec_q;
+  assign release_valid_o = rec_valid_q && rec_req_ready_i;
+  assign release_tag_o = rec_tag_q;
+
+  // read only by assertions, or by the other units
+  logic unused;
+  assign unused = ^{
+    order_push_ready,
+    order_count,
+    dispatch_desc_i.opcode,
+    dispatch_desc_i.rows,
+    dispatch_desc_i.cols,
+    dispatch_desc_i.a_addr,
+    dispatch_desc_i.r_addr,
+    dispatch_desc_i.x_addr,
+    job_end_i.slot
+  };
+
+`ifndef SYNTHESIS
+  typedef enum logic [1:0] {
+    TagIdle,
+    TagQueued,
+    TagRecording
+  } tag_state_e;
+
+  tag_state_e [QrNumTags-1:0] tag_state_q;
+  logic [QrNumTags-1:0][ClientW-1:0] tag_client_q;
+  logic [QrNumTags-1:0] tag_solve_q;
+  logic [NumClients-1:0][OrderCountW-1:0] queued_count;
+
+  // every job walks idle, queued, recording and back to idle exactly once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_state_q <= {QrNumTags{TagIdle}};
+    end else begin
+      if (release_valid_o) tag_state_q[rec_tag_q] <= TagIdle;
+      if (load) tag_state_q[pick_tag] <= TagRecording;
+      if (dispatch_valid_i) begin
+        tag_state_q[dispatch_tag_i]  <= TagQueued;
+        tag_client_q[dispatch_tag_i] <= dispatch_client_i;
+        tag_solve_q[dispatch_tag_i]  <= (dispatch_desc_i.opcode == QrOpSolve);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      queued_count[c] = '0;
+      for (int t = 0; t < QrNumTags; t++) begin
+        if ((tag_state_q[t] == TagQueued) && (tag_client_q[t] == ClientW'(c))) begin
+          queued_count[c] = queued_count[c] + OrderCountW'(1);
+        end
+      end
+    end
+  end
+
+  // tag ownership
+  `KC_ASSERT(rec_dispatch_idle_a, dispatch_valid_i |-> tag_state_q[dispatch_tag_i] == TagIdle)
+  `KC_ASSERT(rec_load_queued_a, load |-> tag_state_q[pick_tag] == TagQueued)
+  `KC_ASSERT(rec_release_recording_a, release_valid_o |-> tag_state_q[rec_tag_q] == TagRecording)
+  `KC_ASSERT(rec_release_client_a, release_valid_o |-> tag_client_q[rec_tag_q] == rec_q.client)
+  `KC_ASSERT(rec_order_room_a, dispatch_valid_i |-> order_push_ready[dispatch_client_i])
+  for (genvar c = 0; c < NumClients; c++) begin : g_count
+    `KC_ASSERT(rec_queue_count_a, queued_count[c] == order_count[c])
+  end
+
+  // events from other units
+  `KC_ASSERT(
+      rec_end_running_a,
+      job_end_valid_i |-> tag_state_q[job_end_tag_i] == TagQueued && !early_q[job_end_tag_i] && !ended_q[job_end_tag_i])
+  `KC_ASSERT(rec_end_writes_a, job_end_valid_i && written_q[job_end_tag_i] |-> job_end_i.has_writes)
+  `KC_ASSERT(
+      rec_end_x_exp_a,
+      job_end_valid_i && (!tag_solve_q[job_end_tag_i] || job_end_i.rank_def) |-> job_end_i.x_exp == '0)
+  `KC_ASSERT(
+      rec_wr_done_running_a,
+      wr_done_valid_i |-> tag_state_q[wr_done_i.tag] == TagQueued && !early_q[wr_done_i.tag] && !written_q[wr_done_i.tag] && (!ended_q[wr_done_i.tag] || needs_write_q[wr_done_i.tag]))
+
+  // records
+  `KC_ASSERT(rec_complete_a, rec_req_valid_o |-> complete[rec_tag_q])
+  `KC_ASSERT(rec_hold_a, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
+                         (rec_req_o))
+  `KC_ASSERT_KNOWN(rec_valid_known_a, rec_req_valid_o)
+  `KC_ASSERT(rec_known_a, rec_req_valid_o |-> !$isunknown(rec_req_o))
+  `KC_ASSERT(rec_pop_onehot_a, $onehot0(order_pop))
+`endif
+
+  `KC_COVER(rec_write_before_end_c, job_end_valid_i && written_q[job_end_tag_i])
+  `KC_COVER(rec_write_with_end_c,
+            job_end_valid_i && wr_done_valid_i && (wr_done_i.tag == job_end_tag_i))
+  `KC_COVER(rec_wait_c, rec_req_valid_o && !rec_req_ready_i && (head_done != '0))
+  `KC_COVER(rec_back_to_back_c, release_valid_o && load)
+  `KC_COVER(rec_write_err_c, load && (record.word0.status == StWriteErr))
+  `KC_COVER(rec_early_c, load && early_q[pick_tag])
+  `KC_COVER(rec_heads_race_c, $countones(head_done) > 1)
+
+endmodule
