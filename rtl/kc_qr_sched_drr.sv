@@ -29,18 +29,28 @@ module kc_qr_sched_drr
   deficit_t [NumClients-1:0] deficit_q;
   deficit_t [NumClients-1:0] deficit_d;
 
+  // The head's cost is compared from a register to keep the multiply off the dispatch path.
+  // A head seen for the first time counts as paid only when its client could pay any job.
+  logic [NumClients-1:0][QrCostW-1:0] cost_q;
+  logic [NumClients-1:0] cost_known_q;
+  logic [NumClients-1:0] rich;
   logic [NumClients-1:0] in_credit;
+  logic [NumClients-1:0] settling;
+  logic [NumClients-1:0] granted;
   logic [NumClients-1:0] pool;
   logic refill;
 
-  // candidates
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      in_credit[c] = ready_i[c] && (deficit_q[c] >= deficit_t'(cost_i[c]));
+      rich[c] = (deficit_q[c] >= deficit_t'(MaxJobCost));
+      if (cost_known_q[c]) in_credit[c] = ready_i[c] && (deficit_q[c] >= deficit_t'(cost_q[c]));
+      else in_credit[c] = ready_i[c] && rich[c];
     end
+    settling = ready_i & ~cost_known_q & ~rich;
     pool = (urgent_i != '0) ? urgent_i : in_credit;
     grant_valid_o = (pool != '0);
-    refill = (ready_i != '0) && !grant_valid_o;
+    // a refill waits one cycle for a new head's cost, which may already be paid
+    refill = (ready_i != '0) && !grant_valid_o && (settling == '0);
   end
 
   kc_qr_sched_rr u_rr (
@@ -50,6 +60,24 @@ module kc_qr_sched_drr
       .advance_i(grant_valid_o),
       .pick_o   (grant_client_o)
   );
+
+  always_comb begin
+    granted = '0;
+    granted[grant_client_o] = grant_valid_o;
+  end
+
+  // the head stays the same while it is not popped, so its cost is known from its second cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_known_q <= '0;
+    end else begin
+      cost_known_q <= work_i & ~granted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cost_q <= cost_i;
+  end
 
   // deficits
   always_comb begin
@@ -96,7 +124,13 @@ module kc_qr_sched_drr
   `KC_ASSERT(
       drr_paid_a,
       grant_valid_o && (urgent_i == '0) |-> deficit_q[grant_client_o] >= deficit_t'(cost_i[grant_client_o]))
-  `KC_ASSERT(drr_progress_a, (ready_i != '0) |-> grant_valid_o || refill)
+  `KC_ASSERT(drr_progress_a, (ready_i != '0) |-> grant_valid_o || refill || (settling != '0))
+
+  // head costs
+  for (genvar c = 0; c < NumClients; c++) begin : g_known
+    `KC_ASSERT(drr_cost_known_a, cost_known_q[c] && work_i[c] |-> cost_q[c] == cost_i[c])
+    `KC_ASSERT(drr_settle_once_a, settling[c] && !granted[c] |=> cost_known_q[c])
+  end
 
   // deficit range
   for (genvar c = 0; c < NumClients; c++) begin : g_range
@@ -114,6 +148,7 @@ module kc_qr_sched_drr
   end
 
   `KC_COVER(drr_refill_c, refill)
+  `KC_COVER(drr_settling_c, (settling != '0) && !grant_valid_o)
   `KC_COVER(drr_urgent_grant_c, grant_valid_o && (urgent_i != '0) && (in_credit != urgent_i))
   `KC_COVER(drr_debt_c, deficit_q[0] < 0)
   `KC_COVER(drr_all_in_credit_c, in_credit == '1)
