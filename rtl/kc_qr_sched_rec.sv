@@ -132,36 +132,58 @@ module kc_qr_sched_rec
     );
   end
 
-  // record choice
+  // The record is built in two steps, a choice of head and then the table read, because
+  // the head, completion and round-robin muxes and the field mux do not fit one cycle.
+  logic chosen_valid_q;
+  logic [ClientW-1:0] chosen_client_q;
+  logic [QrTagW-1:0] chosen_tag_q;
   logic rec_valid_q;
   kc_qr_rec_req_t rec_q;
   logic [QrTagW-1:0] rec_tag_q;
 
   logic [NumClients-1:0] head_done;
-  logic load;
+  logic advance;
+  logic choose;
   logic [ClientW-1:0] pick;
-  logic [QrTagW-1:0] pick_tag;
   kc_qr_rec_req_t record;
 
+  // head choice
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_done[c] = order_valid[c] && complete[order_head[c]];
     end
-    load = (head_done != '0) && (!rec_valid_q || rec_req_ready_i);
+    advance = chosen_valid_q && (!rec_valid_q || rec_req_ready_i);
+    choose  = (head_done != '0) && (!chosen_valid_q || advance);
   end
 
   kc_qr_sched_rr u_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(head_done),
-      .advance_i(load),
+      .advance_i(choose),
       .pick_o   (pick)
   );
 
   always_comb begin
-    pick_tag = order_head[pick];
     order_pop = '0;
-    order_pop[pick] = load;
+    order_pop[pick] = choose;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_valid_q <= 1'b0;
+    end else if (choose) begin
+      chosen_valid_q <= 1'b1;
+    end else if (advance) begin
+      chosen_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (choose) begin
+      chosen_client_q <= pick;
+      chosen_tag_q <= order_head[pick];
+    end
   end
 
   // record words
@@ -169,22 +191,22 @@ module kc_qr_sched_rec
     result_t result;
     logic ran;
 
-    ran = !early_q[pick_tag];
-    result = ran ? result_q[pick_tag] : '0;
+    ran = !early_q[chosen_tag_q];
+    result = ran ? result_q[chosen_tag_q] : '0;
 
     record = '0;
-    record.client = pick;
-    record.ring_idx = ring_idx_q[pick_tag];
-    record.word0.phase = phase_q[pick_tag];
+    record.client = chosen_client_q;
+    record.ring_idx = ring_idx_q[chosen_tag_q];
+    record.word0.phase = phase_q[chosen_tag_q];
     record.word0.sat = result.sat;
     record.word0.fail_col = RecFailColW'(result.fail_col);
     record.word0.r_exp = result.r_exp;
     record.word0.x_exp = result.x_exp;
     record.word1.residual = result.residual;
-    record.word1.user_tag = user_tag_q[pick_tag];
+    record.word1.user_tag = user_tag_q[chosen_tag_q];
     if (!ran) begin
-      record.word0.status = pre_status_q[pick_tag];
-    end else if (write_err_q[pick_tag] && (result.status != StReadErr)) begin
+      record.word0.status = pre_status_q[chosen_tag_q];
+    end else if (write_err_q[chosen_tag_q] && (result.status != StReadErr)) begin
       record.word0.status = StWriteErr;
     end else begin
       record.word0.status = result.status;
@@ -194,7 +216,7 @@ module kc_qr_sched_rec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
-    end else if (load) begin
+    end else if (advance) begin
       rec_valid_q <= 1'b1;
     end else if (rec_req_ready_i) begin
       rec_valid_q <= 1'b0;
@@ -202,9 +224,9 @@ module kc_qr_sched_rec
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (advance) begin
       rec_q <= record;
-      rec_tag_q <= pick_tag;
+      rec_tag_q <= chosen_tag_q;
     end
   end
 
@@ -231,6 +253,7 @@ module kc_qr_sched_rec
   typedef enum logic [1:0] {
     TagIdle,
     TagQueued,
+    TagChosen,
     TagRecording
   } tag_state_e;
 
@@ -245,7 +268,8 @@ module kc_qr_sched_rec
       tag_state_q <= {QrNumTags{TagIdle}};
     end else begin
       if (release_valid_o) tag_state_q[rec_tag_q] <= TagIdle;
-      if (load) tag_state_q[pick_tag] <= TagRecording;
+      if (advance) tag_state_q[chosen_tag_q] <= TagRecording;
+      if (choose) tag_state_q[order_head[pick]] <= TagChosen;
       if (dispatch_valid_i) begin
         tag_state_q[dispatch_tag_i]  <= TagQueued;
         tag_client_q[dispatch_tag_i] <= dispatch_client_i;
@@ -267,7 +291,8 @@ module kc_qr_sched_rec
 
   // tag ownership
   `KC_ASSERT(rec_dispatch_idle_a, dispatch_valid_i |-> tag_state_q[dispatch_tag_i] == TagIdle)
-  `KC_ASSERT(rec_load_queued_a, load |-> tag_state_q[pick_tag] == TagQueued)
+  `KC_ASSERT(rec_choose_queued_a, choose |-> tag_state_q[order_head[pick]] == TagQueued)
+  `KC_ASSERT(rec_advance_chosen_a, advance |-> tag_state_q[chosen_tag_q] == TagChosen)
   `KC_ASSERT(rec_release_recording_a, release_valid_o |-> tag_state_q[rec_tag_q] == TagRecording)
   `KC_ASSERT(rec_release_client_a, release_valid_o |-> tag_client_q[rec_tag_q] == rec_q.client)
   `KC_ASSERT(rec_order_room_a, dispatch_valid_i |-> order_push_ready[dispatch_client_i])
@@ -289,6 +314,7 @@ module kc_qr_sched_rec
 
   // records
   `KC_ASSERT(rec_complete_a, rec_req_valid_o |-> complete[rec_tag_q])
+  `KC_ASSERT(rec_chosen_complete_a, chosen_valid_q |-> complete[chosen_tag_q])
   `KC_ASSERT(rec_hold_a, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
                          (rec_req_o))
   `KC_ASSERT_KNOWN(rec_valid_known_a, rec_req_valid_o)
@@ -299,10 +325,10 @@ module kc_qr_sched_rec
   `KC_COVER(rec_write_before_end_c, job_end_valid_i && written_q[job_end_tag_i])
   `KC_COVER(rec_write_with_end_c,
             job_end_valid_i && wr_done_valid_i && (wr_done_i.tag == job_end_tag_i))
-  `KC_COVER(rec_wait_c, rec_req_valid_o && !rec_req_ready_i && (head_done != '0))
-  `KC_COVER(rec_back_to_back_c, release_valid_o && load)
-  `KC_COVER(rec_write_err_c, load && (record.word0.status == StWriteErr))
-  `KC_COVER(rec_early_c, load && early_q[pick_tag])
+  `KC_COVER(rec_wait_c, rec_req_valid_o && !rec_req_ready_i && chosen_valid_q && (head_done != '0))
+  `KC_COVER(rec_back_to_back_c, release_valid_o && advance && choose)
+  `KC_COVER(rec_write_err_c, advance && (record.word0.status == StWriteErr))
+  `KC_COVER(rec_early_c, advance && early_q[chosen_tag_q])
   `KC_COVER(rec_heads_race_c, $countones(head_done) > 1)
 
 endmodule
