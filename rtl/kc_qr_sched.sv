@@ -85,9 +85,18 @@ module kc_qr_sched
       enabled[c]  = cfg_i[c].enable;
     end
     keep_slots = (slotless & enabled) != '0;
+    // both counts are ready before the job end arrives, which only picks one
     for (int c = 0; c < NumClients; c++) begin
-      if (slotless[c] || !keep_slots) slot_ok[c] = (open_count != '0);
-      else slot_ok[c] = (open_count > SlotCountW'(QrKeptSlots));
+      logic fits_now;
+      logic fits_freed;
+      if (slotless[c] || !keep_slots) begin
+        fits_now   = (free_slots_q != '0);
+        fits_freed = 1'b1;
+      end else begin
+        fits_now   = (free_slots_q > SlotCountW'(QrKeptSlots));
+        fits_freed = (free_slots_q >= SlotCountW'(QrKeptSlots));
+      end
+      slot_ok[c] = job_end_valid_i ? fits_freed : fits_now;
     end
   end
 
