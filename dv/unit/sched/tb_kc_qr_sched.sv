@@ -110,6 +110,9 @@ module tb_kc_qr_sched;
   int errors = 0;
   int early_jobs = 0;
   int write_first = 0;
+  int write_with_end = 0;
+  int quick_reuse = 0;
+  int last_end_slot = -1;
   int tag_limit_hits = 0;
   int kept_slot_waits = 0;
   int stalled = 0;
@@ -299,6 +302,7 @@ module tb_kc_qr_sched;
             fail($sformatf("bind to slot %0d held by another job", bind_job.slot));
           if (tag_job[bind_job.tag] >= 0)
             fail($sformatf("bind with tag %0d held by another job", bind_job.tag));
+          if (int'(bind_job.slot) == last_end_slot) quick_reuse++;
           jobs[pending_bind].bound = 1'b1;
           jobs[pending_bind].slot = bind_job.slot;
           jobs[pending_bind].tag = bind_job.tag;
@@ -393,6 +397,8 @@ module tb_kc_qr_sched;
       end
 
       // job end seen this cycle
+      if (job_end_valid && wr_done_valid && jobs[slot_job[job_end.slot]].tag == int'(wr_done.tag))
+        write_with_end++;
       if (job_end_valid) begin
         int index;
         index = slot_job[job_end.slot];
@@ -440,6 +446,7 @@ module tb_kc_qr_sched;
         end
       end
 
+      last_end_slot = job_end_valid ? int'(job_end.slot) : -1;
       cycle <= cycle + 1;
     end
   end
@@ -447,6 +454,7 @@ module tb_kc_qr_sched;
   // inputs of the next cycle
   always @(posedge clk_i) begin
     int index;
+    int end_job;
     for (int c = 0; c < NumClients; c++) begin
       if (feeding[c] && ring[c].size() < 4) ring[c].push_back(make_desc(c));
       if ($urandom_range(99) < knobs.gap_percent) gap[c] = 1'b1;
@@ -465,10 +473,12 @@ module tb_kc_qr_sched;
 
     job_end_valid = 1'b0;
     job_end = 'x;
+    end_job = -1;
     index = earliest_due(end_events);
     if (index >= 0 && rst_ni) begin
+      end_job = end_events[index].job;
       job_end_valid = 1'b1;
-      job_end = make_result(end_events[index].job);
+      job_end = make_result(end_job);
       end_events.delete(index);
     end
 
@@ -481,6 +491,13 @@ module tb_kc_qr_sched;
       wr_done.tag = QrTagW'(jobs[write_events[index].job].tag);
       wr_done.wr_err = ($urandom_range(99) < knobs.write_err_percent);
       write_events.delete(index);
+    end else if (end_job >= 0 && job_end.has_writes && !jobs[end_job].write_sent && $urandom_range(
+            3
+        ) == 0) begin
+      wr_done_valid = 1'b1;
+      wr_done.tag = QrTagW'(jobs[end_job].tag);
+      wr_done.wr_err = ($urandom_range(99) < knobs.write_err_percent);
+      jobs[end_job].write_sent = 1'b1;
     end else begin
       foreach (slot_job[s]) begin
         if (slot_job[s] >= 0 && !jobs[slot_job[s]].write_sent && !jobs[slot_job[s]].ended &&
@@ -670,6 +687,10 @@ module tb_kc_qr_sched;
              records, early_jobs, write_first);
     $display("tag limit reached %0d times, kept slots held a job back in %0d cycles",
              tag_limit_hits, kept_slot_waits);
+    $display("write ends with its job %0d times, slots bound the cycle after their job end %0d",
+             write_with_end, quick_reuse);
+    if (write_with_end == 0) fail("no write ended in the cycle of its job end");
+    if (quick_reuse == 0) fail("no slot was bound in the cycle after its job end");
     $display("testbench checks failed: %0d", errors);
     $finish;
   end
