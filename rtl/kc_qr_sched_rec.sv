@@ -36,20 +36,29 @@ module kc_qr_sched_rec
     logic [15:0] residual;
   } result_t;
 
-  // job flags
-  logic [QrNumTags-1:0] early_q;
-  logic [QrNumTags-1:0] ended_q;
-  logic [QrNumTags-1:0] written_q;
-  logic [QrNumTags-1:0] needs_write_q;
-  logic [QrNumTags-1:0] write_err_q;
-  logic [QrNumTags-1:0] complete;
+  // progress of the job on each tag
+  typedef struct packed {
+    logic early;
+    logic ended;
+    logic needs_write;
+    logic written;
+    logic write_err;
+  } progress_t;
 
-  // job fields
-  logic [QrNumTags-1:0][RingIdxW-1:0] ring_idx_q;
-  logic [QrNumTags-1:0] phase_q;
-  logic [QrNumTags-1:0][UserTagW-1:0] user_tag_q;
-  kc_status_e [QrNumTags-1:0] pre_status_q;
+  // what the record keeps from the descriptor
+  typedef struct packed {
+    logic [RingIdxW-1:0] ring_idx;
+    logic phase;
+    logic [UserTagW-1:0] user_tag;
+    kc_status_e pre_status;
+  } origin_t;
+
+  progress_t [QrNumTags-1:0] progress_q;
+  progress_t [QrNumTags-1:0] progress_d;
+  origin_t [QrNumTags-1:0] origin_q;
   result_t [QrNumTags-1:0] result_q;
+  logic [QrNumTags-1:0] complete;
+  origin_t origin;
 
   result_t end_result;
 
@@ -67,43 +76,46 @@ module kc_qr_sched_rec
     end
   end
 
+  // a job is complete once it ended and, if it wrote data, its writes have finished
+  always_comb begin
+    for (int t = 0; t < QrNumTags; t++) begin
+      progress_d[t] = progress_q[t];
+      if (dispatch_valid_i && (dispatch_tag_i == QrTagW'(t))) begin
+        progress_d[t] = '0;
+        progress_d[t].early = (dispatch_desc_i.pre_status != StDone);
+      end
+      if (job_end_valid_i && (job_end_tag_i == QrTagW'(t))) begin
+        progress_d[t].ended = 1'b1;
+        progress_d[t].needs_write = job_end_i.has_writes;
+      end
+      if (wr_done_valid_i && (wr_done_i.tag == QrTagW'(t))) begin
+        progress_d[t].written   = 1'b1;
+        progress_d[t].write_err = wr_done_i.wr_err;
+      end
+      complete[t] = progress_q[t].early ||
+          (progress_q[t].ended && (!progress_q[t].needs_write || progress_q[t].written));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_q <= '0;
-      ended_q <= '0;
-      written_q <= '0;
-      needs_write_q <= '0;
-      write_err_q <= '0;
+      progress_q <= '0;
     end else begin
-      if (dispatch_valid_i) begin
-        early_q[dispatch_tag_i] <= (dispatch_desc_i.pre_status != StDone);
-        ended_q[dispatch_tag_i] <= 1'b0;
-        written_q[dispatch_tag_i] <= 1'b0;
-        needs_write_q[dispatch_tag_i] <= 1'b0;
-        write_err_q[dispatch_tag_i] <= 1'b0;
-      end
-      if (job_end_valid_i) begin
-        ended_q[job_end_tag_i] <= 1'b1;
-        needs_write_q[job_end_tag_i] <= job_end_i.has_writes;
-      end
-      if (wr_done_valid_i) begin
-        written_q[wr_done_i.tag]   <= 1'b1;
-        write_err_q[wr_done_i.tag] <= wr_done_i.wr_err;
-      end
+      progress_q <= progress_d;
     end
   end
+
+  assign origin = '{
+          ring_idx: dispatch_desc_i.ring_idx,
+          phase: dispatch_desc_i.phase,
+          user_tag: dispatch_desc_i.user_tag,
+          pre_status: dispatch_desc_i.pre_status
+      };
 
   always_ff @(posedge clk_i) begin
-    if (dispatch_valid_i) begin
-      ring_idx_q[dispatch_tag_i] <= dispatch_desc_i.ring_idx;
-      phase_q[dispatch_tag_i] <= dispatch_desc_i.phase;
-      user_tag_q[dispatch_tag_i] <= dispatch_desc_i.user_tag;
-      pre_status_q[dispatch_tag_i] <= dispatch_desc_i.pre_status;
-    end
+    if (dispatch_valid_i) origin_q[dispatch_tag_i] <= origin;
     if (job_end_valid_i) result_q[job_end_tag_i] <= end_result;
   end
-
-  assign complete = early_q | (ended_q & (~needs_write_q | written_q));
 
   // ring order per client
   logic [NumClients-1:0] order_push;
@@ -191,22 +203,22 @@ module kc_qr_sched_rec
     result_t result;
     logic ran;
 
-    ran = !early_q[chosen_tag_q];
+    ran = !progress_q[chosen_tag_q].early;
     result = ran ? result_q[chosen_tag_q] : '0;
 
     record = '0;
     record.client = chosen_client_q;
-    record.ring_idx = ring_idx_q[chosen_tag_q];
-    record.word0.phase = phase_q[chosen_tag_q];
+    record.ring_idx = origin_q[chosen_tag_q].ring_idx;
+    record.word0.phase = origin_q[chosen_tag_q].phase;
     record.word0.sat = result.sat;
     record.word0.fail_col = RecFailColW'(result.fail_col);
     record.word0.r_exp = result.r_exp;
     record.word0.x_exp = result.x_exp;
     record.word1.residual = result.residual;
-    record.word1.user_tag = user_tag_q[chosen_tag_q];
+    record.word1.user_tag = origin_q[chosen_tag_q].user_tag;
     if (!ran) begin
-      record.word0.status = pre_status_q[chosen_tag_q];
-    end else if (write_err_q[chosen_tag_q] && (result.status != StReadErr)) begin
+      record.word0.status = origin_q[chosen_tag_q].pre_status;
+    end else if (progress_q[chosen_tag_q].write_err && (result.status != StReadErr)) begin
       record.word0.status = StWriteErr;
     end else begin
       record.word0.status = result.status;
@@ -303,14 +315,15 @@ module kc_qr_sched_rec
   // events from other units
   `KC_ASSERT(
       rec_end_running_a,
-      job_end_valid_i |-> tag_state_q[job_end_tag_i] == TagQueued && !early_q[job_end_tag_i] && !ended_q[job_end_tag_i])
-  `KC_ASSERT(rec_end_writes_a, job_end_valid_i && written_q[job_end_tag_i] |-> job_end_i.has_writes)
+      job_end_valid_i |-> tag_state_q[job_end_tag_i] == TagQueued && !progress_q[job_end_tag_i].early && !progress_q[job_end_tag_i].ended)
+  `KC_ASSERT(rec_end_writes_a,
+             job_end_valid_i && progress_q[job_end_tag_i].written |-> job_end_i.has_writes)
   `KC_ASSERT(
       rec_end_x_exp_a,
       job_end_valid_i && (!tag_solve_q[job_end_tag_i] || job_end_i.rank_def) |-> job_end_i.x_exp == '0)
   `KC_ASSERT(
       rec_wr_done_running_a,
-      wr_done_valid_i |-> tag_state_q[wr_done_i.tag] == TagQueued && !early_q[wr_done_i.tag] && !written_q[wr_done_i.tag] && (!ended_q[wr_done_i.tag] || needs_write_q[wr_done_i.tag]))
+      wr_done_valid_i |-> tag_state_q[wr_done_i.tag] == TagQueued && !progress_q[wr_done_i.tag].early && !progress_q[wr_done_i.tag].written && (!progress_q[wr_done_i.tag].ended || progress_q[wr_done_i.tag].needs_write))
 
   // records
   `KC_ASSERT(rec_complete_a, rec_req_valid_o |-> complete[rec_tag_q])
@@ -322,13 +335,13 @@ module kc_qr_sched_rec
   `KC_ASSERT(rec_pop_onehot_a, $onehot0(order_pop))
 `endif
 
-  `KC_COVER(rec_write_before_end_c, job_end_valid_i && written_q[job_end_tag_i])
+  `KC_COVER(rec_write_before_end_c, job_end_valid_i && progress_q[job_end_tag_i].written)
   `KC_COVER(rec_write_with_end_c,
             job_end_valid_i && wr_done_valid_i && (wr_done_i.tag == job_end_tag_i))
   `KC_COVER(rec_wait_c, rec_req_valid_o && !rec_req_ready_i && chosen_valid_q && (head_done != '0))
   `KC_COVER(rec_back_to_back_c, release_valid_o && advance && choose)
   `KC_COVER(rec_write_err_c, advance && (record.word0.status == StWriteErr))
-  `KC_COVER(rec_early_c, advance && early_q[chosen_tag_q])
+  `KC_COVER(rec_early_c, advance && progress_q[chosen_tag_q].early)
   `KC_COVER(rec_heads_race_c, $countones(head_done) > 1)
 
 endmodule
