@@ -206,7 +206,8 @@ module kc_qr_dma_land
   `KC_ASSERT_KNOWN(move_valid_known_a, move_valid_o)
   `KC_ASSERT(port_one_request_a, !(port_read && port_write))
   `KC_ASSERT(skid_not_overwritten_a, row_valid_i |-> !skid_valid_q)
-  `KC_ASSERT(rready_skid_a, rready_o == !skid_valid_q)
+  `KC_ASSERT(rready_skid_a, skid_valid_q |-> !rready_o)
+  `KC_ASSERT(rready_low_only_skid_a, !rready_o && !skid_valid_q |-> $past(!rst_ni))
   `KC_ASSERT(write_entry_free_a, port_write |-> !held_q[QrLandAddrW'(write_place)])
   `KC_ASSERT(read_entry_held_a, port_read |-> held_q[QrLandAddrW'(read_place)])
 

@@ -193,6 +193,7 @@ module kc_qr_dma_rd
   burst_t burst_q;
   logic burst_ok;
   logic burst_refuse;
+  logic burst_drop;
   logic burst_issue;
   logic burst_leave;
   logic pick_go;
@@ -210,7 +211,10 @@ module kc_qr_dma_rd
       cfg_i[burst_q.client].win_limit
   );
   assign burst_refuse = burst_valid_q && !burst_ok;
-  assign burst_leave = burst_refuse || burst_issue;
+
+  // a burst picked just before its job failed is dropped instead of issued
+  assign burst_drop = burst_valid_q && (!burst_ok || slot_q[burst_q.slot].err);
+  assign burst_leave = burst_drop || burst_issue;
   assign pick_go = pick_valid && free_any && (!burst_valid_q || burst_leave);
   assign pick_len = slot_len[pick_slot];
 
@@ -297,7 +301,7 @@ module kc_qr_dma_rd
   logic [ClientW-1:0] ar_client_q;
 
   assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign burst_issue = burst_valid_q && burst_ok && !desc_issue && ar_free;
+  assign burst_issue = burst_valid_q && !burst_drop && !desc_issue && ar_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,7 +351,7 @@ module kc_qr_dma_rd
         ctx_q[r_ctx].count <= r_entry.count + BurstLenW'(1);
         if (m_axi_rlast_i) ctx_busy_q[r_ctx] <= 1'b0;
       end
-      if (burst_refuse) begin
+      if (burst_drop) begin
         ctx_busy_q[burst_q.ctx] <= 1'b0;
       end
       if (pick_go) begin
@@ -426,12 +430,13 @@ module kc_qr_dma_rd
     for (int s = 0; s < NumSlots; s++) begin
       logic picked;
       logic ended;
-      logic refused;
+      logic dropped;
       logic failed;
       picked = pick_go && (pick_slot == SlotW'(s));
       ended = r_burst_end && (r_entry.slot == SlotW'(s));
-      refused = burst_refuse && (burst_q.slot == SlotW'(s));
-      failed = refused || (r_data && r_failed && (r_entry.slot == SlotW'(s)));
+      dropped = burst_drop && (burst_q.slot == SlotW'(s));
+      failed = (burst_refuse && burst_q.slot == SlotW'(s)) ||
+          (r_data && r_failed && (r_entry.slot == SlotW'(s)));
       slot_d[s] = slot_q[s];
       if (bind_valid_i && bind_i.slot == SlotW'(s)) begin
         slot_d[s] = '{
@@ -451,7 +456,7 @@ module kc_qr_dma_rd
           slot_d[s].line = slot_q[s].line + LineW'(pick_len);
         end
         slot_d[s].outstanding = slot_q[s].outstanding + OutstandingW'(picked) -
-            OutstandingW'(ended) - OutstandingW'(refused);
+            OutstandingW'(ended) - OutstandingW'(dropped);
         if (failed && !slot_q[s].err) begin
           slot_d[s].err = 1'b1;
           slot_d[s].err_report = 1'b1;
@@ -538,7 +543,8 @@ module kc_qr_dma_rd
   `KC_ASSERT(r_ctx_allocated_a, r_take |-> ctx_busy_q[r_ctx])
   `KC_ASSERT(r_beat_in_burst_a, r_take |-> r_entry.count <= r_entry.last_beat)
   `KC_ASSERT(r_last_at_end_a, r_take |-> m_axi_rlast_i == (r_entry.count == r_entry.last_beat))
-  `KC_ASSERT(pick_ctx_free_a, pick_go |-> !ctx_busy_q[free_ctx] && free_ctx != ctx_index_t'(DescCtx))
+  `KC_ASSERT(pick_ctx_free_a,
+             pick_go |-> !ctx_busy_q[free_ctx] && free_ctx != ctx_index_t'(DescCtx))
   `KC_ASSERT(desc_ctx_free_a, desc_issue |-> !ctx_busy_q[DescCtx])
   `KC_ASSERT(one_issue_a, !(desc_issue && burst_issue))
   `KC_ASSERT(r_slot_active_a, r_data |-> slot_q[r_entry.slot].phase != PhaseIdle)
@@ -562,6 +568,7 @@ module kc_qr_dma_rd
 
   `KC_COVER(all_ctx_busy_c, &ctx_busy_q[DescCtx-1:0])
   `KC_COVER(burst_refused_c, burst_refuse)
+  `KC_COVER(burst_dropped_c, burst_drop && burst_ok)
   `KC_COVER(desc_refused_c, desc_refuse && desc_refuse_last)
   `KC_COVER(row_error_c, r_data && r_failed)
   `KC_COVER(beat_dropped_c, r_data && !r_failed && slot_q[r_entry.slot].err)

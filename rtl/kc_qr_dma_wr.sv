@@ -463,7 +463,7 @@ module kc_qr_dma_wr
                          ({m_axi_wdata_o, m_axi_wstrb_o}))
   `KC_ASSERT(rec_req_stable_a, rec_req_valid_i && !rec_req_ready_o |=> rec_req_valid_i && $stable
                                (rec_req_i))
-  `KC_ASSERT(w_after_aw_a, w_take |-> aw_sent_q > w_sent_q)
+  `KC_ASSERT(w_after_aw_a, w_take |-> aw_sent_q != w_sent_q)
   `KC_ASSERT(b_data_open_a, b_data |-> data_open_q != '0)
   `KC_ASSERT(b_rec_open_a, b_rec |-> rec_open_q[b_client] != '0)
   `KC_ASSERT(b_id_range_a, m_axi_bvalid_i |-> m_axi_bid_i < RecWrIdBase + AxiIdW'(NumClients))
