@@ -157,6 +157,12 @@ module kc_qr_dma_rd
     end
   end
 
+  // The wants and lengths are registered to keep the pick off the slot table's update path. Only
+  // a slot picked in the cycle before is stale in them, so it is masked; every other change of a
+  // slot can only delay its next burst, and a burst of a job that failed meanwhile is dropped.
+  logic [NumSlots-1:0] want_q;
+  logic [NumSlots-1:0][BurstCountW-1:0] len_q;
+
   // round robin over the slots
   logic [SlotW-1:0] pointer_q;
   logic [SlotW-1:0] pick_slot;
@@ -166,7 +172,7 @@ module kc_qr_dma_rd
     pick_slot  = pointer_q;
     pick_valid = 1'b0;
     for (int step = NumSlots - 1; step >= 0; step--) begin
-      if (want[pointer_q+SlotW'(step)]) begin
+      if (want_q[pointer_q+SlotW'(step)]) begin
         pick_slot  = pointer_q + SlotW'(step);
         pick_valid = 1'b1;
       end
@@ -216,13 +222,18 @@ module kc_qr_dma_rd
   assign burst_drop = burst_valid_q && (!burst_ok || slot_q[burst_q.slot].err);
   assign burst_leave = burst_drop || burst_issue;
   assign pick_go = pick_valid && free_any && (!burst_valid_q || burst_leave);
-  assign pick_len = slot_len[pick_slot];
+  assign pick_len = len_q[pick_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_valid_q <= 1'b0;
       pointer_q <= '0;
+      want_q <= '0;
+      len_q <= '0;
     end else begin
+      want_q <= want;
+      len_q  <= slot_len;
+      if (pick_go) want_q[pick_slot] <= 1'b0;
       if (pick_go) begin
         burst_valid_q <= 1'b1;
         pointer_q <= pick_slot + SlotW'(1);
@@ -557,6 +568,8 @@ module kc_qr_dma_rd
       bind_shape_a,
       bind_valid_i |-> bind_i.rows != '0 && bind_i.rows <= QrRowsW'(QrMaxRows) && bind_i.a_addr[BeatOffsetW-1:0] == '0)
   `KC_ASSERT(pick_len_a, pick_go |-> pick_len != '0 && pick_len <= BurstCountW'(MaxBurst))
+  `KC_ASSERT(pick_len_current_a, pick_go |-> pick_len == slot_len[pick_slot])
+  `KC_ASSERT(pick_wants_a, pick_go |-> want[pick_slot] || slot_q[pick_slot].err)
   `KC_ASSERT(move_in_order_a, move_valid_i |-> move_entry_i == move_entry_expected[move_slot_i])
   `KC_ASSERT(move_landed_a, move_valid_i |-> slot_q[move_slot_i].phase != PhaseScan)
   `KC_ASSERT(scan_slot_scanning_a,

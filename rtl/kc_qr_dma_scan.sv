@@ -85,12 +85,15 @@ module kc_qr_dma_scan
 
   // column sums, one array per column to keep each under 4,096 bits
   logic [QrElems-1:0][QrSumW-1:0] sum_next;
+  logic [QrElems-1:0][QrSumW-1:0] sum_read;
   logic sum_final;
+  logic [SlotW-1:0] final_slot_q;
 
   for (genvar k = 0; k < QrElems; k++) begin : g_column
     logic [NumSlots-1:0][QrSumW-1:0] sum_q;
 
     assign sum_next[k] = sum_q[square_slot_q] + QrSumW'(square_q[k]);
+    assign sum_read[k] = sum_q[final_slot_q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -129,30 +132,36 @@ module kc_qr_dma_scan
   end
 
   // The bit length of the largest sum is the bit length of their or, so no compare tree is needed.
+  // The or is taken a cycle after the last addition, from the stored sums.
+  logic final_valid_q;
+  logic [QrSumW-1:0] sum_bits;
   logic top_valid_q;
   logic [SlotW-1:0] top_slot_q;
   logic [QrSumW-1:0] top_bits_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      top_valid_q <= 1'b0;
-    end else begin
-      top_valid_q <= sum_final;
-    end
-  end
-
-  logic [QrSumW-1:0] sum_bits;
-
   always_comb begin
     sum_bits = '0;
     for (int k = 0; k < QrElems; k++) begin
-      sum_bits = sum_bits | sum_next[k];
+      sum_bits = sum_bits | sum_read[k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_valid_q <= 1'b0;
+      top_valid_q   <= 1'b0;
+    end else begin
+      final_valid_q <= sum_final;
+      top_valid_q   <= final_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sum_final) begin
-      top_slot_q <= square_slot_q;
+      final_slot_q <= square_slot_q;
+    end
+    if (final_valid_q) begin
+      top_slot_q <= final_slot_q;
       top_bits_q <= sum_bits;
     end
   end
@@ -189,7 +198,8 @@ module kc_qr_dma_scan
   `KC_ASSERT(sum_not_past_rows_a, square_valid_q |-> count_q[square_slot_q] < rows_q[square_slot_q])
   `KC_ASSERT(
       bind_not_summing_a,
-      bind_valid_i |-> !(in_valid_q && in_slot_q == bind_i.slot) && !(square_valid_q && square_slot_q == bind_i.slot))
+      bind_valid_i |-> !(in_valid_q && in_slot_q == bind_i.slot) && !(square_valid_q && square_slot_q == bind_i.slot) && !(final_valid_q && final_slot_q == bind_i.slot))
+  `KC_ASSERT(final_alone_a, final_valid_q |-> !(square_valid_q && square_slot_q == final_slot_q))
   `KC_ASSERT(sum_no_overflow_a, square_valid_q |-> sum_next[QrBElem] >= QrSumW'(square_q[QrBElem]))
   `KC_ASSERT(shift_range_a, scan_valid_o |-> scan_o.shift <= QrShiftW'(QrMaxShift))
 
