@@ -232,6 +232,12 @@ module kc_qr_dma
   else $error("%m: reset_quiet_a");
 `endif
 
+  // the subordinate holds its beats and responses until taken
+  `KC_ASSERT(r_stable_a, m_axi_rvalid_i && !m_axi_rready_o |=> m_axi_rvalid_i && $stable
+                         ({m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i}))
+  `KC_ASSERT(b_stable_a, m_axi_bvalid_i && !m_axi_bready_o |=> m_axi_bvalid_i && $stable
+                         ({m_axi_bid_i, m_axi_bresp_i}))
+
   `KC_ASSERT(issue_known_a, issue_valid_i |-> !$isunknown(issue_i))
   `KC_ASSERT(beat_known_a, beat_valid_i |-> !$isunknown({beat_i.slot, beat_i.index, beat_i.last}))
   `KC_ASSERT(bind_known_a, bind_valid_i |-> !$isunknown(bind_i))

@@ -163,21 +163,24 @@ module kc_qr_dma_rd
   logic [NumSlots-1:0] want_q;
   logic [NumSlots-1:0][BurstCountW-1:0] len_q;
 
-  // round robin over the slots
+  // round robin over the slots, the wants rotated so that the slot after the last grant is first
   logic [SlotW-1:0] pointer_q;
+  logic [NumSlots-1:0] rotated;
+  logic [SlotW-1:0] rotated_first;
   logic [SlotW-1:0] pick_slot;
   logic pick_valid;
 
+  assign rotated = NumSlots'({want_q, want_q} >> pointer_q);
+
   always_comb begin
-    pick_slot  = pointer_q;
-    pick_valid = 1'b0;
-    for (int step = NumSlots - 1; step >= 0; step--) begin
-      if (want_q[pointer_q+SlotW'(step)]) begin
-        pick_slot  = pointer_q + SlotW'(step);
-        pick_valid = 1'b1;
-      end
+    rotated_first = '0;
+    for (int bit_index = NumSlots - 1; bit_index >= 0; bit_index--) begin
+      if (rotated[bit_index]) rotated_first = SlotW'(bit_index);
     end
   end
+
+  assign pick_valid = rotated != '0;
+  assign pick_slot  = pointer_q + rotated_first;
 
   // lowest free data context
   ctx_index_t free_ctx;
