@@ -259,12 +259,7 @@ module tb_kc_qr_dma;
   endfunction
 
   function automatic int bit_length(input longint unsigned value);
-    int length = 0;
-    while (value != 0) begin
-      length++;
-      value >>= 1;
-    end
-    return length;
+    return $clog2(value + 1);
   endfunction
 
   function automatic logic [DataW-1:0] hashed_line(input line_t line);
@@ -419,7 +414,11 @@ module tb_kc_qr_dma;
 
   // next issue and beat
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      bind_valid  <= 1'b0;
+      issue_valid <= 1'b0;
+      beat_valid  <= 1'b0;
+    end else begin
       bind_valid  <= 1'b0;
       issue_valid <= 1'b0;
       beat_valid  <= 1'b0;
@@ -1059,8 +1058,8 @@ module tb_kc_qr_dma;
     end
   end
 
-  // run
-  initial begin
+  // every model starts again from nothing, also after a reset in mid-traffic
+  task automatic start_over();
     for (int j = 0; j < NumJobs; j++) make_job(j);
     foreach (refused_active[c]) refused_active[c] = 0;
     for (int s = 0; s < NumSlots; s++) begin
@@ -1068,6 +1067,41 @@ module tb_kc_qr_dma;
       slot_job[s] = 0;
       slot_free_at[s] = 0;
     end
+    foreach (tag_busy[t]) tag_busy[t] = 1'b0;
+    foreach (id_open[i]) id_open[i] = 1'b0;
+    for (int c = 0; c < NumClients; c++) begin
+      records[c].delete();
+      record_writes[c].delete();
+      record_open[c] = 0;
+    end
+    for (int k = 0; k <= NumClients; k++) b_queue[k].delete();
+    record_info.delete();
+    moves.delete();
+    wr_done_order.delete();
+    data_writes.delete();
+    bursts.delete();
+    desc_reqs.delete();
+    aws.delete();
+    poison_pass.delete();
+    line_reads.delete();
+    next_job = 0;
+    jobs_ended = 0;
+    credits = QrWbCredits;
+    desc_beat_count = 0;
+    desc_sent = 0;
+    desc_done = 0;
+    records_sent = 0;
+    record_acks = 0;
+    record_run = 0;
+    aw_count = 0;
+    w_count = 0;
+    last_rlast = 1'b1;
+  endtask
+
+  // run
+  initial begin
+    int reset_at;
+    start_over();
     #1 rst_ni = 1'b0;
     bind_valid = 1'b0;
     issue_valid = 1'b0;
@@ -1085,6 +1119,17 @@ module tb_kc_qr_dma;
     rlast = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
+
+    // reset under full traffic, then run the whole test
+    reset_at = $urandom_range(2000, 8000);
+    while (cycle < reset_at) @(posedge clk_i);
+    rst_ni <= 1'b0;
+    @(posedge clk_i);
+    start_over();
+    repeat (3) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    $display("reset at cycle %0d", reset_at);
+
     while (cycle < Timeout && !(jobs_ended == NumJobs && wr_done_order.size() == 0 &&
                                  records_sent == NumRecords && record_acks == NumRecords &&
                                  desc_sent == NumDescReads && desc_reqs.size() == 0)) begin
