@@ -157,9 +157,9 @@ module kc_qr_dma_rd
     end
   end
 
-  // The wants and lengths are registered to keep the pick off the slot table's update path. Only
-  // a slot picked in the cycle before is stale in them, so it is masked; every other change of a
-  // slot can only delay its next burst, and a burst of a job that failed meanwhile is dropped.
+  // the wants and lengths are registered to keep the pick off the slot table's update path. only
+  // the slot picked in the cycle before is stale in them, so it is masked. any other change can
+  // only delay a slot's next burst, and a burst of a job that has failed meanwhile is dropped.
   logic [NumSlots-1:0] want_q;
   logic [NumSlots-1:0][BurstCountW-1:0] len_q;
 
@@ -276,8 +276,8 @@ module kc_qr_dma_rd
   );
   assign desc_issue = desc_valid_q && desc_ok && !ctx_busy_q[DescCtx] && ar_free;
 
-  // A refused fetch answers with error beats once the descriptor context is idle, so they never
-  // meet real descriptor beats on the port.
+  // a refused fetch answers with error beats once the descriptor context is idle, so they never
+  // meet real descriptor beats on the port
   assign desc_refuse = desc_valid_q && !desc_ok && !ctx_busy_q[DescCtx];
   assign desc_refuse_last = desc_count_q == desc_q.len;
 

@@ -131,8 +131,8 @@ module kc_qr_dma_scan
     end
   end
 
-  // The bit length of the largest sum is the bit length of their or, so no compare tree is needed.
-  // The or is taken a cycle after the last addition, from the stored sums.
+  // the bit length of the largest sum is the bit length of their or, so no compare tree is
+  // needed. the or is taken a cycle after the last addition, from the stored sums.
   logic final_valid_q;
   logic [QrSumW-1:0] sum_bits;
   logic top_valid_q;

@@ -255,8 +255,8 @@ module kc_qr_dma_wr
   assign rec_grant = rec_valid_q && rec_ok && aw_load && (prefer_rec_q || !data_want);
   assign data_grant = data_want && aw_load && !rec_grant;
 
-  // A refused record is answered only when its client has no record on the bus and no record
-  // response arrives in the same cycle, to keep the answers of a client in ring order.
+  // a refused record is answered only when its client has no record on the bus and no record
+  // response arrives in the same cycle, to keep the answers of a client in ring order
   assign rec_refuse = rec_valid_q && !rec_ok && (rec_bus_q[rec_client_q] == '0) && !b_rec;
   assign rec_leave = rec_grant || rec_refuse;
   assign buf_pop = data_grant || data_refuse;
@@ -333,7 +333,7 @@ module kc_qr_dma_wr
   assign m_axi_wstrb_o = w_strb_q;
   assign m_axi_wlast_o = 1'b1;
 
-  // write responses; bready drops for the cycle a refused entry leaves the queue head
+  // write responses, with bready low for the cycle a refused entry leaves the queue head
   logic bready_q;
   logic b_take;
   logic b_data;

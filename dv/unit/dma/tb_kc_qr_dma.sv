@@ -282,7 +282,7 @@ module tb_kc_qr_dma;
     return data[k*AW+:AW];
   endfunction
 
-  // memory: rows written by the test, every other line hashed
+  // memory, with rows written by the test and every other line hashed
   logic [DataW-1:0] mem[line_t];
 
   function automatic logic [DataW-1:0] read_line(input line_t line);
