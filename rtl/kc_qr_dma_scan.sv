@@ -203,7 +203,9 @@ module kc_qr_dma_scan
   `KC_ASSERT(sum_no_overflow_a, square_valid_q |-> sum_next[QrBElem] >= QrSumW'(square_q[QrBElem]))
   `KC_ASSERT(shift_range_a, scan_valid_o |-> scan_o.shift <= QrShiftW'(QrMaxShift))
 
-  `KC_COVER(shift_zero_c, scan_valid_o && scan_o.shift == '0)
+  // the sums stay below 2^37, so the smallest shift that can occur is 7
+  `KC_COVER(shift_smallest_c,
+            scan_valid_o && scan_o.shift == QrShiftW'((QrNormLimitW - QrSumW) >> 1))
   `KC_COVER(shift_max_c, scan_valid_o && scan_o.shift == QrShiftW'(QrMaxShift))
   `KC_COVER(sums_back_to_back_c, square_valid_q && in_valid_q && in_slot_q == square_slot_q)
 
