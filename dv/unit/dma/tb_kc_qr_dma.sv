@@ -302,6 +302,7 @@ module tb_kc_qr_dma;
     job_t job;
     int scale;
     int b_scale;
+    bit full_scale;
     int pick;
     logic [AddrW-1:0] region;
     longint sums[QrElems];
@@ -316,6 +317,8 @@ module tb_kc_qr_dma;
     job.rows = (pick == 0) ? 1 : (pick == 1) ? 16 : (pick == 2) ? 17 : (pick == 3) ? 64 :
         $urandom_range(1, QrMaxRows);
     job.cols = $urandom_range(1, QrMaxCols);
+    full_scale = job.kind == JobNormal && $urandom_range(0, 60) == 0;
+    if (full_scale) job.rows = QrMaxRows;
     job.with_x = $urandom_range(0, 1);
     region = window_base(job.client) + AddrW'((index + 1) * JobRegion);
     job.a_addr = region + AddrW'($urandom_range(0, 7) * BeatBytes);
@@ -338,6 +341,7 @@ module tb_kc_qr_dma;
     // rows of [A | b], elements n to 14 are noise
     scale = $urandom_range(1, AW);
     b_scale = $urandom_range(1, AW);
+
     foreach (sums[k]) sums[k] = 0;
     for (int i = 0; i < job.rows; i++) begin
       logic [DataW-1:0] row;
@@ -349,6 +353,12 @@ module tb_kc_qr_dma;
         row[k*AW+:AW] = AW'(value);
       end
       row[QrBElemOut*AW+:AW] = AW'(($urandom_range(0, 5) == 0) ? 0 : random_value(b_scale));
+
+      // every element at -32768 gives the largest sums the accumulators hold
+      if (full_scale) begin
+        for (int k = 0; k < job.cols; k++) row[k*AW+:AW] = 16'h8000;
+        row[QrBElemOut*AW+:AW] = 16'h8000;
+      end
       mem[line_t'(job.a_addr>>LineShift)+line_t'(i)] = row;
       for (int k = 0; k < job.cols; k++) begin
         sums[k] += longint'(element(row, k)) * longint'(element(row, k));
@@ -912,11 +922,12 @@ module tb_kc_qr_dma;
         rec_req_valid <= 1'b0;
         records_sent++;
       end
+
       // records come in runs, so a refused one meets earlier ones on the bus
       if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
       if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords && record_run != 0) begin
-        record_run--;
         automatic int c = $urandom_range(0, NumClients - 1);
+        record_run--;
         rec_req_valid <= 1'b1;
         rec_req.client <= ClientW'(c);
         rec_req.ring_idx <= RingIdxW'($urandom_range(RefusedRingIndex / 2, 2 * RefusedRingIndex));
@@ -948,6 +959,8 @@ module tb_kc_qr_dma;
   b_t b_queue[NumClients+1][$];
   int aw_count = 0;
   int w_count = 0;
+  int write_stall = 0;
+  int response_stall = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -1003,8 +1016,15 @@ module tb_kc_qr_dma;
           end
         end
       end
-      awready <= $urandom_range(0, 3) != 0;
-      wready  <= $urandom_range(0, 3) != 0;
+      // long stalls fill the beat buffer and the response queue
+      if (write_stall == 0 && $urandom_range(0, 400) == 0) write_stall = $urandom_range(20, 120);
+      // a response stall lasts until the response queue has been full for a while, or times out
+      if (response_stall == 0 && $urandom_range(0, 2000) == 0) response_stall = 1500;
+      if (response_stall > 20 && !dut.u_wr.resp_room) response_stall = 20;
+      if (write_stall != 0) write_stall--;
+      if (response_stall != 0) response_stall--;
+      awready <= write_stall == 0 && $urandom_range(0, 3) != 0;
+      wready  <= write_stall == 0 && $urandom_range(0, 3) != 0;
 
       if (bvalid && bready) begin
         automatic int q = int'(bid);
@@ -1019,7 +1039,7 @@ module tb_kc_qr_dma;
           record_info[b.serial].b_err = failed;
         end
       end
-      if ((!bvalid || bready) && $urandom_range(0, 2) != 0) begin
+      if ((!bvalid || bready) && response_stall == 0 && $urandom_range(0, 2) != 0) begin
         automatic int ready_ids[$];
         int q;
         for (int k = 0; k <= NumClients; k++) begin
@@ -1044,6 +1064,9 @@ module tb_kc_qr_dma;
   int data_refused = 0;
   int records_refused = 0;
   int contexts_full = 0;
+  int buffer_full = 0;
+  int queue_full = 0;
+  int smallest_shifts = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -1055,6 +1078,9 @@ module tb_kc_qr_dma;
       data_refused += dut.u_wr.data_refuse;
       records_refused += dut.u_wr.rec_refuse;
       contexts_full += &dut.u_rd.ctx_busy_q[NumRdCtx-2:0];
+      buffer_full += dut.u_wr.buf_count == QrWbCredits;
+      queue_full += !dut.u_wr.resp_room;
+      smallest_shifts += scan_valid && scan.shift == 7;
     end
   end
 
@@ -1149,8 +1175,12 @@ module tb_kc_qr_dma;
     $display("descriptor reads refused %0d, data writes refused %0d, records refused %0d",
              descs_refused, data_refused, records_refused);
     $display("cycles with every data context busy %0d", contexts_full);
+    $display("cycles with the beat buffer full %0d, with the response queue full %0d", buffer_full,
+             queue_full);
+    $display("scans with the smallest shift %0d", smallest_shifts);
     if (skid_loads == 0 || bursts_refused == 0 || descs_refused == 0 || data_refused == 0 ||
-        records_refused == 0 || contexts_full == 0 || interleaved == 0) begin
+        records_refused == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
+        queue_full == 0 || smallest_shifts == 0) begin
       fail("a corner case was not reached");
     end
     if (errors != 0) begin
