@@ -1,0 +1,289 @@
+`include "kc_assert.svh"
+
+module kc_qr_seq_board
+  import kc_pkg::*;
+  import kc_qr_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic      [  QrRowsW-1:0] rows_i,
+    input  logic      [  QrColsW-1:0] cols_i,
+    input  logic                      run_i,
+    input  logic                      landed_valid_i,
+    input  logic      [ QrEntryW-1:0] landed_entry_i,
+    input  logic      [QrMaxCols-1:0] landed_nonzero_i,
+    // operation of the slot at I+22, with the context's new nonzero mask
+    input  logic                      wb_valid_i,
+    input  kc_qr_op_e                 wb_op_i,
+    input  logic      [   QrCtxW-1:0] wb_ctx_i,
+    input  logic      [   QrColW-1:0] wb_col_i,
+    input  logic      [QrMaxCols-1:0] wb_nonzero_i,
+    input  logic                      grant_i,
+    output logic                      cand_o,
+    output kc_qr_op_e                 op_o,
+    output logic      [   QrCtxW-1:0] ctx_o,
+    output logic      [   QrColW-1:0] col_o,
+    output logic      [ QrEntryW-1:0] entry_o,
+    output logic      [QrMaxCols-1:0] empty_o,
+    output logic      [QrMaxCols-1:0] busy_o,
+    output logic                      rows_done_o
+);
+
+  localparam int unsigned PosW = QrColsW;
+  localparam logic [PosW-1:0] PosAll = PosW'(QrMaxCols);
+
+  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
+    logic [QrColW-1:0] col;
+    col = '0;
+    for (int k = QrMaxCols - 1; k >= 0; k--) begin
+      if (mask[k]) col = QrColW'(k);
+    end
+    return col;
+  endfunction
+
+  // landing entries
+  logic [QrLandEntries-1:0] landed_q, landed_d;
+  logic [QrLandEntries-1:0][QrMaxCols-1:0] land_mask_q;
+  logic [QrRowsW-1:0] next_row_q, next_row_d;
+
+  // contexts; every step below pos has been issued or skipped
+  logic [QrNumContexts-1:0] ctx_valid_q, ctx_valid_d;
+  logic [QrNumContexts-1:0] ctx_flight_q, ctx_flight_d;
+  logic [QrNumContexts-1:0][QrRowIdxW-1:0] ctx_row_q, ctx_row_d;
+  logic [QrNumContexts-1:0][QrMaxCols-1:0] ctx_mask_q, ctx_mask_d;
+  logic [QrNumContexts-1:0][PosW-1:0] ctx_pos_q, ctx_pos_d;
+  logic [QrCtxW-1:0] older_q, older_d;
+
+  // r rows
+  logic [QrMaxCols-1:0] busy_q, busy_d;
+  logic [QrMaxCols-1:0] empty_q, empty_d;
+
+  logic [QrMaxCols-1:0] col_mask;
+  logic [QrCtxW-1:0] younger;
+  logic [QrNumContexts-1:0][QrColW-1:0] step_col;
+  logic [QrNumContexts-1:0] step_ok;
+  logic [QrEntryW-1:0] entry;
+  logic [QrMaxCols-1:0] entry_mask;
+  logic row_ready, zero_row, ctx_free, move_ok;
+  logic [QrCtxW-1:0] free_ctx;
+  logic [QrMaxCols-1:0] wb_mask;
+
+  assign col_mask = QrMaxCols'((9'(1) << cols_i) - 9'(1));
+  assign younger  = ~older_q;
+
+  // next step of each context
+  always_comb begin
+    for (int c = 0; c < QrNumContexts; c++) begin
+      step_col[c] = lowest_col(ctx_mask_q[c]);
+      step_ok[c]  = run_i && ctx_valid_q[c] && !ctx_flight_q[c] && !busy_q[step_col[c]];
+    end
+    // the younger row may not overtake the older one on any r row
+    if (ctx_valid_q[older_q] && (PosW'(step_col[younger]) >= ctx_pos_q[older_q])) begin
+      step_ok[younger] = 1'b0;
+    end
+  end
+
+  // next landed row
+  assign entry = next_row_q[QrEntryW-1:0];
+  assign entry_mask = land_mask_q[entry] & col_mask;
+  assign zero_row = (entry_mask == '0);
+  assign row_ready = run_i && (next_row_q < rows_i) && landed_q[entry];
+  assign ctx_free = (ctx_valid_q != '1);
+  assign free_ctx = ctx_valid_q[0] ? QrCtxW'(1) : QrCtxW'(0);
+  assign move_ok = row_ready && (zero_row || ctx_free);
+
+  // older context first, then the younger, then the next row
+  always_comb begin
+    cand_o  = 1'b1;
+    op_o    = QrMove;
+    ctx_o   = '0;
+    col_o   = '0;
+    entry_o = entry;
+    if (step_ok[older_q]) begin
+      op_o  = empty_q[step_col[older_q]] ? QrLoad : QrRotate;
+      ctx_o = older_q;
+      col_o = step_col[older_q];
+    end else if (step_ok[younger]) begin
+      op_o  = empty_q[step_col[younger]] ? QrLoad : QrRotate;
+      ctx_o = younger;
+      col_o = step_col[younger];
+    end else if (move_ok) begin
+      op_o  = zero_row ? QrZeroRow : QrMove;
+      ctx_o = free_ctx;
+    end else begin
+      cand_o = 1'b0;
+    end
+  end
+
+  assign empty_o = empty_q;
+  assign busy_o = busy_q;
+  assign rows_done_o = (next_row_q == rows_i) && (ctx_valid_q == '0);
+  assign wb_mask = wb_nonzero_i & col_mask;
+
+  always_comb begin
+    landed_d     = landed_q;
+    next_row_d   = next_row_q;
+    ctx_valid_d  = ctx_valid_q;
+    ctx_flight_d = ctx_flight_q;
+    ctx_row_d    = ctx_row_q;
+    ctx_mask_d   = ctx_mask_q;
+    ctx_pos_d    = ctx_pos_q;
+    older_d      = older_q;
+    busy_d       = busy_q;
+    empty_d      = empty_q;
+
+    // write-backs at I+22
+    if (wb_valid_i) begin
+      case (wb_op_i)
+        QrMove, QrRotate: begin
+          ctx_flight_d[wb_ctx_i] = 1'b0;
+          ctx_mask_d[wb_ctx_i] = wb_mask;
+          ctx_pos_d[wb_ctx_i] = (wb_mask == '0) ? PosAll : PosW'(lowest_col(wb_mask));
+          if (wb_mask == '0) ctx_valid_d[wb_ctx_i] = 1'b0;
+        end
+        QrLoad: begin
+          ctx_flight_d[wb_ctx_i] = 1'b0;
+          ctx_valid_d[wb_ctx_i]  = 1'b0;
+        end
+        default: ;
+      endcase
+      if (wb_op_i == QrLoad || wb_op_i == QrRotate) busy_d[wb_col_i] = 1'b0;
+      if (!ctx_valid_d[wb_ctx_i] && ctx_valid_q[wb_ctx_i] && (wb_ctx_i == older_q)) begin
+        older_d = ~wb_ctx_i;
+      end
+    end
+
+    if (landed_valid_i) begin
+      landed_d[landed_entry_i] = 1'b1;
+    end
+
+    // issued step or move
+    if (grant_i) begin
+      case (op_o)
+        QrMove: begin
+          landed_d[entry] = 1'b0;
+          next_row_d = next_row_q + QrRowsW'(1);
+          ctx_valid_d[ctx_o] = 1'b1;
+          ctx_flight_d[ctx_o] = 1'b1;
+          ctx_row_d[ctx_o] = next_row_q[QrRowIdxW-1:0];
+          ctx_mask_d[ctx_o] = entry_mask;
+          ctx_pos_d[ctx_o] = '0;
+          older_d = ctx_valid_d[~ctx_o] ? ~ctx_o : ctx_o;
+        end
+        QrZeroRow: begin
+          landed_d[entry] = 1'b0;
+          next_row_d = next_row_q + QrRowsW'(1);
+        end
+        QrLoad: begin
+          busy_d[col_o] = 1'b1;
+          empty_d[col_o] = 1'b0;
+          ctx_flight_d[ctx_o] = 1'b1;
+          ctx_pos_d[ctx_o] = PosAll;
+        end
+        default: begin
+          busy_d[col_o] = 1'b1;
+          ctx_flight_d[ctx_o] = 1'b1;
+          ctx_pos_d[ctx_o] = PosW'(col_o) + PosW'(1);
+        end
+      endcase
+    end
+
+    if (clear_i) begin
+      landed_d = '0;
+      next_row_d = '0;
+      ctx_valid_d = '0;
+      ctx_flight_d = '0;
+      older_d = '0;
+      busy_d = '0;
+      empty_d = '1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q     <= '0;
+      next_row_q   <= '0;
+      ctx_valid_q  <= '0;
+      ctx_flight_q <= '0;
+      ctx_pos_q    <= '0;
+      older_q      <= '0;
+      busy_q       <= '0;
+      empty_q      <= '1;
+    end else begin
+      landed_q     <= landed_d;
+      next_row_q   <= next_row_d;
+      ctx_valid_q  <= ctx_valid_d;
+      ctx_flight_q <= ctx_flight_d;
+      ctx_pos_q    <= ctx_pos_d;
+      older_q      <= older_d;
+      busy_q       <= busy_d;
+      empty_q      <= empty_d;
+    end
+  end
+
+  // row data
+  always_ff @(posedge clk_i) begin
+    ctx_row_q  <= ctx_row_d;
+    ctx_mask_q <= ctx_mask_d;
+    if (landed_valid_i) land_mask_q[landed_entry_i] <= landed_nonzero_i;
+  end
+
+  // landing and context rules
+  `KC_ASSERT(board_land_free_a, landed_valid_i |-> !landed_q[landed_entry_i])
+  `KC_ASSERT(board_land_row_left_a, landed_valid_i |-> next_row_q < rows_i)
+  `KC_ASSERT(
+      board_wb_in_flight_a,
+      wb_valid_i && (wb_op_i != QrZeroRow) |-> ctx_valid_q[wb_ctx_i] && ctx_flight_q[wb_ctx_i])
+  `KC_ASSERT(board_wb_busy_a,
+             wb_valid_i && (wb_op_i == QrLoad || wb_op_i == QrRotate) |-> busy_q[wb_col_i])
+  `KC_ASSERT(
+      board_move_mask_a,
+      wb_valid_i && (wb_op_i == QrMove) |-> (wb_mask == ctx_mask_q[wb_ctx_i]) && (wb_mask != '0))
+  `KC_ASSERT(
+      board_rotate_forward_a,
+      wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((9'(2) << wb_col_i) - 9'(1))) == '0))
+  `KC_ASSERT(board_waiting_mask_a, ctx_valid_q[0] && !ctx_flight_q[0] |-> ctx_mask_q[0] != '0)
+  `KC_ASSERT(board_waiting_mask_b, ctx_valid_q[1] && !ctx_flight_q[1] |-> ctx_mask_q[1] != '0)
+  `KC_ASSERT(board_flight_valid_a, (ctx_flight_q & ~ctx_valid_q) == '0)
+  `KC_ASSERT(board_lone_older_a,
+             (ctx_valid_q != '0) && (ctx_valid_q != '1) |-> ctx_valid_q[older_q])
+  `KC_ASSERT(board_row_order_a, ctx_valid_q == '1 |-> ctx_row_q[older_q] < ctx_row_q[younger])
+  `KC_ASSERT(board_busy_loaded_a, (busy_q & empty_q) == '0)
+  `KC_ASSERT(board_step_in_cols_a,
+             cand_o && (op_o == QrLoad || op_o == QrRotate) |-> PosW'(col_o) < PosW'(cols_i))
+  `KC_ASSERT(board_issue_not_busy_a,
+             grant_i && (op_o == QrLoad || op_o == QrRotate) |-> !busy_q[col_o])
+  `KC_ASSERT(board_grant_cand_a, grant_i |-> cand_o)
+
+  // rows reach every r row in row order
+`ifndef SYNTHESIS
+  logic [QrMaxCols-1:0] applied_q;
+  logic [QrMaxCols-1:0][QrRowIdxW-1:0] applied_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applied_q <= '0;
+    end else if (clear_i) begin
+      applied_q <= '0;
+    end else if (grant_i && (op_o == QrLoad || op_o == QrRotate)) begin
+      applied_q[col_o] <= 1'b1;
+      applied_row_q[col_o] <= ctx_row_q[ctx_o];
+    end
+  end
+
+  `KC_ASSERT(
+      board_rrow_order_a,
+      grant_i && (op_o == QrLoad || op_o == QrRotate) && applied_q[col_o] |-> ctx_row_q[ctx_o] > applied_row_q[col_o])
+`endif
+
+  `KC_COVER(board_both_in_flight_c, ctx_flight_q == '1)
+  `KC_COVER(board_younger_step_c, grant_i && (op_o == QrRotate) && (ctx_o == younger))
+  `KC_COVER(board_younger_load_c, grant_i && (op_o == QrLoad) && (ctx_o == younger))
+  `KC_COVER(
+      board_younger_held_c,
+      run_i && ctx_valid_q[younger] && !ctx_flight_q[younger] && !busy_q[step_col[younger]] && !step_ok[younger])
+  `KC_COVER(board_zero_row_c, grant_i && (op_o == QrZeroRow))
+  `KC_COVER(board_fill_in_c, wb_valid_i && (wb_op_i == QrRotate) && (wb_mask != '0))
+
+endmodule
