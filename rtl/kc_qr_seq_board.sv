@@ -44,14 +44,17 @@ module kc_qr_seq_board
 
   // landing entries
   logic [QrLandEntries-1:0] landed_q, landed_d;
+  logic [QrLandEntries-1:0] land_zero_q;
   logic [QrLandEntries-1:0][QrMaxCols-1:0] land_mask_q;
   logic [QrRowsW-1:0] next_row_q, next_row_d;
+  logic rows_left_q, rows_left_d;
 
   // contexts; every step below pos has been issued or skipped
   logic [QrNumContexts-1:0] ctx_valid_q, ctx_valid_d;
   logic [QrNumContexts-1:0] ctx_flight_q, ctx_flight_d;
   logic [QrNumContexts-1:0][QrRowIdxW-1:0] ctx_row_q, ctx_row_d;
   logic [QrNumContexts-1:0][QrMaxCols-1:0] ctx_mask_q, ctx_mask_d;
+  logic [QrNumContexts-1:0][QrColW-1:0] ctx_col_q, ctx_col_d;
   logic [QrNumContexts-1:0][PosW-1:0] ctx_pos_q, ctx_pos_d;
   logic [QrCtxW-1:0] older_q, older_d;
 
@@ -61,25 +64,25 @@ module kc_qr_seq_board
 
   logic [QrMaxCols-1:0] col_mask;
   logic [QrCtxW-1:0] younger;
-  logic [QrNumContexts-1:0][QrColW-1:0] step_col;
   logic [QrNumContexts-1:0] step_ok;
   logic [QrEntryW-1:0] entry;
   logic [QrMaxCols-1:0] entry_mask;
   logic row_ready, zero_row, ctx_free, move_ok;
   logic [QrCtxW-1:0] free_ctx;
   logic [QrMaxCols-1:0] wb_mask;
+  logic more_rows;
 
   assign col_mask = QrMaxCols'((9'(1) << cols_i) - 9'(1));
   assign younger  = ~older_q;
 
-  // next step of each context
+  // next step of each context; the step column, the zero flag of an entry and the rows left are
+  // kept in flops to keep the candidate ahead of the arbiter short
   always_comb begin
     for (int c = 0; c < QrNumContexts; c++) begin
-      step_col[c] = lowest_col(ctx_mask_q[c]);
-      step_ok[c]  = run_i && ctx_valid_q[c] && !ctx_flight_q[c] && !busy_q[step_col[c]];
+      step_ok[c] = run_i && ctx_valid_q[c] && !ctx_flight_q[c] && !busy_q[ctx_col_q[c]];
     end
     // the younger row may not overtake the older one on any r row
-    if (ctx_valid_q[older_q] && (PosW'(step_col[younger]) >= ctx_pos_q[older_q])) begin
+    if (ctx_valid_q[older_q] && (PosW'(ctx_col_q[younger]) >= ctx_pos_q[older_q])) begin
       step_ok[younger] = 1'b0;
     end
   end
@@ -87,8 +90,9 @@ module kc_qr_seq_board
   // next landed row
   assign entry = next_row_q[QrEntryW-1:0];
   assign entry_mask = land_mask_q[entry] & col_mask;
-  assign zero_row = (entry_mask == '0);
-  assign row_ready = run_i && (next_row_q < rows_i) && landed_q[entry];
+  assign zero_row = land_zero_q[entry];
+  assign row_ready = run_i && rows_left_q && landed_q[entry];
+  assign more_rows = (next_row_q + QrRowsW'(1) < rows_i);
   assign ctx_free = (ctx_valid_q != '1);
   assign free_ctx = ctx_valid_q[0] ? QrCtxW'(1) : QrCtxW'(0);
   assign move_ok = row_ready && (zero_row || ctx_free);
@@ -101,13 +105,13 @@ module kc_qr_seq_board
     col_o   = '0;
     entry_o = entry;
     if (step_ok[older_q]) begin
-      op_o  = empty_q[step_col[older_q]] ? QrLoad : QrRotate;
+      op_o  = empty_q[ctx_col_q[older_q]] ? QrLoad : QrRotate;
       ctx_o = older_q;
-      col_o = step_col[older_q];
+      col_o = ctx_col_q[older_q];
     end else if (step_ok[younger]) begin
-      op_o  = empty_q[step_col[younger]] ? QrLoad : QrRotate;
+      op_o  = empty_q[ctx_col_q[younger]] ? QrLoad : QrRotate;
       ctx_o = younger;
-      col_o = step_col[younger];
+      col_o = ctx_col_q[younger];
     end else if (move_ok) begin
       op_o  = zero_row ? QrZeroRow : QrMove;
       ctx_o = free_ctx;
@@ -124,10 +128,12 @@ module kc_qr_seq_board
   always_comb begin
     landed_d     = landed_q;
     next_row_d   = next_row_q;
+    rows_left_d  = rows_left_q;
     ctx_valid_d  = ctx_valid_q;
     ctx_flight_d = ctx_flight_q;
     ctx_row_d    = ctx_row_q;
     ctx_mask_d   = ctx_mask_q;
+    ctx_col_d    = ctx_col_q;
     ctx_pos_d    = ctx_pos_q;
     older_d      = older_q;
     busy_d       = busy_q;
@@ -139,6 +145,7 @@ module kc_qr_seq_board
         QrMove, QrRotate: begin
           ctx_flight_d[wb_ctx_i] = 1'b0;
           ctx_mask_d[wb_ctx_i] = wb_mask;
+          ctx_col_d[wb_ctx_i] = lowest_col(wb_mask);
           ctx_pos_d[wb_ctx_i] = (wb_mask == '0) ? PosAll : PosW'(lowest_col(wb_mask));
           if (wb_mask == '0) ctx_valid_d[wb_ctx_i] = 1'b0;
         end
@@ -164,6 +171,7 @@ module kc_qr_seq_board
         QrMove: begin
           landed_d[entry] = 1'b0;
           next_row_d = next_row_q + QrRowsW'(1);
+          rows_left_d = more_rows;
           ctx_valid_d[ctx_o] = 1'b1;
           ctx_flight_d[ctx_o] = 1'b1;
           ctx_row_d[ctx_o] = next_row_q[QrRowIdxW-1:0];
@@ -174,6 +182,7 @@ module kc_qr_seq_board
         QrZeroRow: begin
           landed_d[entry] = 1'b0;
           next_row_d = next_row_q + QrRowsW'(1);
+          rows_left_d = more_rows;
         end
         QrLoad: begin
           busy_d[col_o] = 1'b1;
@@ -192,6 +201,7 @@ module kc_qr_seq_board
     if (clear_i) begin
       landed_d = '0;
       next_row_d = '0;
+      rows_left_d = 1'b1;
       ctx_valid_d = '0;
       ctx_flight_d = '0;
       older_d = '0;
@@ -204,6 +214,7 @@ module kc_qr_seq_board
     if (!rst_ni) begin
       landed_q     <= '0;
       next_row_q   <= '0;
+      rows_left_q  <= 1'b0;
       ctx_valid_q  <= '0;
       ctx_flight_q <= '0;
       ctx_pos_q    <= '0;
@@ -213,6 +224,7 @@ module kc_qr_seq_board
     end else begin
       landed_q     <= landed_d;
       next_row_q   <= next_row_d;
+      rows_left_q  <= rows_left_d;
       ctx_valid_q  <= ctx_valid_d;
       ctx_flight_q <= ctx_flight_d;
       ctx_pos_q    <= ctx_pos_d;
@@ -226,7 +238,11 @@ module kc_qr_seq_board
   always_ff @(posedge clk_i) begin
     ctx_row_q  <= ctx_row_d;
     ctx_mask_q <= ctx_mask_d;
-    if (landed_valid_i) land_mask_q[landed_entry_i] <= landed_nonzero_i;
+    ctx_col_q  <= ctx_col_d;
+    if (landed_valid_i) begin
+      land_mask_q[landed_entry_i] <= landed_nonzero_i;
+      land_zero_q[landed_entry_i] <= ((landed_nonzero_i & col_mask) == '0);
+    end
   end
 
   // landing and context rules
@@ -243,8 +259,14 @@ module kc_qr_seq_board
   `KC_ASSERT(
       board_rotate_forward_a,
       wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((9'(2) << wb_col_i) - 9'(1))) == '0))
-  `KC_ASSERT(board_waiting_mask_a, ctx_valid_q[0] && !ctx_flight_q[0] |-> ctx_mask_q[0] != '0)
-  `KC_ASSERT(board_waiting_mask_b, ctx_valid_q[1] && !ctx_flight_q[1] |-> ctx_mask_q[1] != '0)
+  `KC_ASSERT(board_rows_left_a, rows_left_q == (next_row_q < rows_i))
+  for (genvar c = 0; c < QrNumContexts; c++) begin : g_ctx_check
+    `KC_ASSERT(board_waiting_step_a,
+               ctx_valid_q[c] && !ctx_flight_q[c] |->
+               (ctx_mask_q[c] != '0) && (ctx_col_q[c] == lowest_col(
+                   ctx_mask_q[c]
+               )))
+  end
   `KC_ASSERT(board_flight_valid_a, (ctx_flight_q & ~ctx_valid_q) == '0)
   `KC_ASSERT(board_lone_older_a,
              (ctx_valid_q != '0) && (ctx_valid_q != '1) |-> ctx_valid_q[older_q])
@@ -282,7 +304,7 @@ module kc_qr_seq_board
   `KC_COVER(board_younger_load_c, grant_i && (op_o == QrLoad) && (ctx_o == younger))
   `KC_COVER(
       board_younger_held_c,
-      run_i && ctx_valid_q[younger] && !ctx_flight_q[younger] && !busy_q[step_col[younger]] && !step_ok[younger])
+      run_i && ctx_valid_q[younger] && !ctx_flight_q[younger] && !busy_q[ctx_col_q[younger]] && !step_ok[younger])
   `KC_COVER(board_zero_row_c, grant_i && (op_o == QrZeroRow))
   `KC_COVER(board_fill_in_c, wb_valid_i && (wb_op_i == QrRotate) && (wb_mask != '0))
 
