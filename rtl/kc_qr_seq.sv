@@ -76,7 +76,8 @@ module kc_qr_seq
   kc_qr_rank_req_t [NumSlots-1:0] slot_rank_req;
   kc_qr_job_end_t [NumSlots-1:0] slot_end;
   logic [NumClients-1:0][WeightW-1:0] client_weight;
-  logic grant_valid;
+  logic grant_valid, issue_ok;
+  logic [NumSlots-1:0] err_now;
   logic [SlotW-1:0] grant_slot;
   logic [CreditW-1:0] credit_q;
   logic issue_valid_q;
@@ -99,7 +100,9 @@ module kc_qr_seq
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign wb_hit[slot] = wb_stage && (pipe_slot_q[QrWriteAt] == SlotW'(slot));
     assign done_hit[slot] = done_stage && (pipe_slot_q[PipeDepth] == SlotW'(slot));
-    assign grant[slot] = grant_valid && (grant_slot == SlotW'(slot));
+    assign err_now[slot] = (rd_err_valid_i && (rd_err_slot_i == SlotW'(slot))) ||
+        (rd_done_valid_i && rd_done_i.err && (rd_done_i.slot == SlotW'(slot)));
+    assign grant[slot] = issue_ok && (grant_slot == SlotW'(slot));
     assign rank_ans[slot] = rank_ans_valid_q && (rank_ans_slot_q == SlotW'(slot));
 
     kc_qr_seq_slot #(
@@ -159,6 +162,10 @@ module kc_qr_seq
       .grant_slot_o (grant_slot)
   );
 
+  // a read error stops its slot in the cycle it is reported; the check sits after the arbiter,
+  // off the candidate path, and the arbiter counts the lost grant as served
+  assign issue_ok = grant_valid && !err_now[grant_slot];
+
   // a slot waits at most for the lower slots that want the port in the same cycle, because
   // each slot asks once per job
   assign rank_sel = first_slot(rank_want);
@@ -173,9 +180,9 @@ module kc_qr_seq
       rank_ans_valid_q <= 1'b0;
       end_valid_q <= 1'b0;
     end else begin
-      issue_valid_q <= grant_valid;
+      issue_valid_q <= issue_ok;
       pipe_valid_q <= {pipe_valid_q[PipeDepth-1:1], issue_valid_q};
-      credit_q <= credit_q + CreditW'(wb_credit_i) - CreditW'(grant_valid && wb_op(
+      credit_q <= credit_q + CreditW'(wb_credit_i) - CreditW'(issue_ok && wb_op(
           slot_issue[grant_slot].op
       ));
       rank_valid_q <= (rank_want != '0);
@@ -213,9 +220,10 @@ module kc_qr_seq
   `KC_ASSERT(seq_grant_bound_a, grant_valid |-> bound[grant_slot] && cand[grant_slot])
   `KC_ASSERT(seq_credit_range_a, credit_q <= CreditW'(QrWbCredits))
   `KC_ASSERT(seq_credit_return_a, wb_credit_i |-> (credit_q != CreditW'(QrWbCredits)))
-  `KC_ASSERT(seq_credit_used_a, grant_valid && wb_op(slot_issue[grant_slot].op) |-> credit_q != '0)
+  `KC_ASSERT(seq_credit_used_a, issue_ok && wb_op(slot_issue[grant_slot].op) |-> credit_q != '0)
+  `KC_ASSERT(seq_err_stops_a, grant_valid && err_now[grant_slot] |=> !issue_valid_o)
 
-  // write-backs of the datapath against the own pipe
+  // datapath write-backs against the issue pipe
   `KC_ASSERT(seq_ctx_wb_align_a, ctx_wb_valid_i == wb_stage)
   `KC_ASSERT(
       seq_ctx_wb_slot_a,
@@ -247,6 +255,7 @@ module kc_qr_seq
       job_end_valid_o && job_end_o.rd_err |-> !job_end_o.has_writes && !job_end_o.rank_def && !job_end_o.sat && (job_end_o.r_exp == '0) && (job_end_o.x_exp == '0) && (job_end_o.residual == '0) && (job_end_o.fail_col == '0))
 
   `KC_COVER(seq_all_bound_c, bound == '1)
+  `KC_COVER(seq_err_grant_dropped_c, grant_valid && !issue_ok)
   `KC_COVER(seq_issue_every_cycle_c, issue_valid_o && $past(issue_valid_o) && (cand != '0))
   `KC_COVER(seq_same_slot_twice_c, issue_valid_o && $past(issue_valid_o) && (issue_o.slot == $past
             (issue_o.slot)))

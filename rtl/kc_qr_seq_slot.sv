@@ -128,9 +128,9 @@ module kc_qr_seq_slot
   assign back_hit = back_done_valid_i && (back_done_i.slot == SlotId);
   assign beat_hit = beat_valid_i && (beat_i.slot == SlotId);
 
-  // a read error stops the slot in the cycle it is reported
+  // a read error reported in this cycle blocks the grant in kc_qr_seq, after the arbiter
   assign stopped = rd_err_q || err_hit;
-  assign run = (phase_q == PhRotate) && !stopped;
+  assign run = (phase_q == PhRotate) && !rd_err_q;
   assign full_solve = solve_q && !rank_def_q;
   assign col_mask = QrMaxCols'((9'(1) << cols_q) - 9'(1));
 
@@ -209,7 +209,7 @@ module kc_qr_seq_slot
       end
       default: ;
     endcase
-    if (stopped) cand_o = 1'b0;
+    if (rd_err_q) cand_o = 1'b0;
   end
 
   // rank port and record
