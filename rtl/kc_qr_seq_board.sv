@@ -31,6 +31,7 @@ module kc_qr_seq_board
 );
 
   localparam int unsigned PosW = QrColsW;
+  localparam int unsigned MaskW = QrMaxCols + 1;
   localparam logic [PosW-1:0] PosAll = PosW'(QrMaxCols);
 
   function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
@@ -72,7 +73,7 @@ module kc_qr_seq_board
   logic [QrMaxCols-1:0] wb_mask;
   logic more_rows;
 
-  assign col_mask = QrMaxCols'((9'(1) << cols_i) - 9'(1));
+  assign col_mask = QrMaxCols'((MaskW'(1) << cols_i) - MaskW'(1));
   assign younger  = ~older_q;
 
   // next step of each context; the step column, the zero flag of an entry and the rows left are
@@ -258,7 +259,7 @@ module kc_qr_seq_board
       wb_valid_i && (wb_op_i == QrMove) |-> (wb_mask == ctx_mask_q[wb_ctx_i]) && (wb_mask != '0))
   `KC_ASSERT(
       board_rotate_forward_a,
-      wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((9'(2) << wb_col_i) - 9'(1))) == '0))
+      wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((MaskW'(2) << wb_col_i) - MaskW'(1))) == '0))
   `KC_ASSERT(board_rows_left_a, rows_left_q == (next_row_q < rows_i))
   for (genvar c = 0; c < QrNumContexts; c++) begin : g_ctx_check
     `KC_ASSERT(board_waiting_step_a,

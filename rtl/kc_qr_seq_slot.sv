@@ -60,6 +60,7 @@ module kc_qr_seq_slot
 
   localparam logic [SlotW-1:0] SlotId = SlotW'(Slot);
   localparam int unsigned CountW = $clog2(QrDoneAt + 1);
+  localparam int unsigned MaskW = QrMaxCols + 1;
 
   typedef enum logic [3:0] {
     PhIdle,
@@ -132,7 +133,7 @@ module kc_qr_seq_slot
   assign stopped = rd_err_q || err_hit;
   assign run = (phase_q == PhRotate) && !rd_err_q;
   assign full_solve = solve_q && !rank_def_q;
-  assign col_mask = QrMaxCols'((9'(1) << cols_q) - 9'(1));
+  assign col_mask = QrMaxCols'((MaskW'(1) << cols_q) - MaskW'(1));
 
   kc_qr_seq_board u_board (
       .clk_i           (clk_i),
@@ -234,8 +235,8 @@ module kc_qr_seq_slot
       end_o.rank_def = rank_def_q;
       end_o.fail_col = fail_col_q;
       end_o.sat = sat_q;
-      end_o.r_exp = $signed({3'b000, r_shift_q}) - $signed({3'b000, shift_q});
-      if (full_solve) end_o.x_exp = $signed({2'b00, x_shift_q}) - $signed({2'b00, fx_q});
+      end_o.r_exp = $signed(QrRecExpW'(r_shift_q)) - $signed(QrRecExpW'(shift_q));
+      if (full_solve) end_o.x_exp = $signed(QrRecExpW'(x_shift_q)) - $signed(QrRecExpW'(fx_q));
       end_o.residual   = residual_q;
       end_o.has_writes = 1'b1;
     end
