@@ -9,4 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*kc_pkg.sv"
 // the dma units still pass 11-bit byte counts to in_window, which zero-extends them
 lint_off -rule WIDTHEXPAND -file "*kc_dma_rd.sv" -match "*in_window*"
 lint_off -rule WIDTHEXPAND -file "*kc_dma_wr.sv" -match "*in_window*"
+
+// the QR package holds the constants of every QR unit, and each unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
