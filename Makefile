@@ -5,6 +5,8 @@ VENV_PY := $(VENV)/bin/python
 RTL_F := $(CURDIR)/rtl/kc_chol.f
 TB_F := $(CURDIR)/dv/tb/kc_chol_tb.f
 TOP := kc_chol
+QR_F := $(CURDIR)/rtl/kc_qr.f
+QR_TOP := kc_qr
 
 .DEFAULT_GOAL := all
 
@@ -19,7 +21,8 @@ include tools/tools.mk
 -include dv/tests/soak.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
-	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency
+	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency \
+	test-qr-units test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq
 
 all: lint test elab
 
@@ -46,6 +49,8 @@ lint:
 	  verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(RTL_F) --top-module $(TOP) -GNumDotUnits=$$count || exit 1; \
 	  slang -q -Irtl -F $(RTL_F) --top $(TOP) -G NumDotUnits=$$count || exit 1; \
 	done
+	verilator --lint-only -Wall -Irtl rtl/kc_lint.vlt -F $(QR_F) --top-module $(QR_TOP)
+	slang -q -Irtl -F $(QR_F) --top $(QR_TOP)
 	@command -v verible-verilog-format > /dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
 	@status=0; for file in rtl/*.sv rtl/*.svh; do \
 	  verible-verilog-format --verify $$file || { echo "not formatted: $$file"; status=1; }; \
@@ -54,9 +59,11 @@ lint:
 # structural checks
 elab:
 	$(call elab_check,$(RTL_F),$(TOP))
+	$(call elab_check,$(QR_F),$(QR_TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci
+test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci \
+	test-qr-units
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
@@ -68,6 +75,12 @@ test-dot: venv
 test-arb: venv
 	$(call sim_cocotb,$(BUILD)/arb,$(CURDIR)/dv/unit/arb/tb_kc_seq_arb.f,tb_kc_seq_arb,test_kc_seq_arb,$(CURDIR)/dv/unit/arb)
 	$(VENV_PY) dv/check_results.py $(BUILD)/arb/results.xml
+
+# unit testbenches of the qr engine
+test-qr-units: test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq
+
+test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq: test-qr-%:
+	$(call sim_sv,$(BUILD)/qr_$*,$(CURDIR)/dv/unit/$*/tb_kc_qr_$*.f,tb_kc_qr_$*,1)
 
 # top-level cocotb module $(1) in build folder $(2)
 define run_top

@@ -3,13 +3,11 @@
 // assertions sample rst_ni synchronously through disable iff while the logic resets asynchronously
 lint_off -rule SYNCASYNCNET
 
-// the package also carries register offsets and limits for the software view and the testbench
+// the packages also carry register offsets and limits for the software view and the testbench,
+// and each unit uses only some of their constants
 lint_off -rule UNUSEDPARAM -file "*kc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
 
 // the dma units still pass 11-bit byte counts to in_window, which zero-extends them
 lint_off -rule WIDTHEXPAND -file "*kc_dma_rd.sv" -match "*in_window*"
 lint_off -rule WIDTHEXPAND -file "*kc_dma_wr.sv" -match "*in_window*"
-
-// the QR package holds the constants of every QR unit, and each unit uses only some of them
-lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
