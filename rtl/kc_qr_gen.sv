@@ -1,0 +1,389 @@
+`include "kc_assert.svh"
+
+module kc_qr_gen
+  import kc_pkg::*;
+  import kc_qr_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       issue_valid_i,
+    // only the op is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t               issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic signed  [QrElemW-1:0] diag_i,
+    input  logic signed  [QrElemW-1:0] ctx_elem_i,
+    input  logic         [ QrResW-1:0] res_sum_i,
+    output logic                       gen_valid_o,
+    output kc_qr_gen_t                 gen_o
+);
+
+  // stages, numbered by the cycle after issue in which their logic runs
+  localparam int unsigned RsqrtLatency = 10;
+  localparam int unsigned SquareStage = QrOperandAt;
+  localparam int unsigned SumStage = SquareStage + 1;
+  localparam int unsigned PivotStage = SumStage + 1;
+  localparam int unsigned RootStage = PivotStage + RsqrtLatency;
+  localparam int unsigned ProdStage = RootStage + 1;
+  localparam int unsigned ErrStage = ProdStage + 1;
+  localparam int unsigned YStage = ErrStage + 1;
+  localparam int unsigned CsPartStage = YStage + 1;
+  localparam int unsigned CsStage = CsPartStage + 1;
+  localparam int unsigned OutStage = QrGenOutAt;
+
+  // squares of the operands, split on the low half
+  localparam int unsigned SplitW = QrElemW / 2;
+  localparam int unsigned HiW = QrElemW - SplitW;
+  localparam int unsigned PartW = 2 * SplitW + 1;
+  localparam int unsigned SumW = QrResW + 2;
+
+  // kc_rsqrt takes values below 2^47, so d is pre-shifted below 2^47 rather than 2^48. the bits
+  // dropped by the larger shift lie below the mantissa's rounding bit, and m and h do not change
+  localparam int unsigned PivotLimitW = AccW - 1;
+  localparam int unsigned MaxPreHalf = (QrResW - PivotLimitW + 1) / 2;
+  localparam int unsigned PreHalfW = $clog2(MaxPreHalf + 1);
+
+  // newton step on d
+  localparam int unsigned NormW = 32;
+  localparam int unsigned NormShift = 16;
+  localparam int unsigned MaxNormLeft = 30;
+  localparam int unsigned NormWideW = QrResW + MaxNormLeft;
+  localparam int unsigned NormAmountW = $clog2(NormWideW);
+  localparam int unsigned RcpSqW = 2 * RecipW;
+  localparam int unsigned NormSplitW = NormW / 2;
+  localparam int unsigned ProdPartW = NormSplitW + RcpSqW;
+  localparam int unsigned ProdW = NormW + RcpSqW;
+  localparam int unsigned ErrShift = 36;
+  localparam int unsigned ErrW = 32;
+  localparam logic [ProdW-1:0] ErrBias = (ProdW'(3) << (ErrShift + 30)) + ((ProdW'(1) << ErrShift) - 1);
+  localparam int unsigned YProdW = RecipW + ErrW;
+  localparam int unsigned YShift = 26;
+
+  // c and s
+  localparam int unsigned CsPartW = SplitW + QrYW + 2;
+  localparam int unsigned CsSumW = QrElemW + QrYW + 1;
+  localparam int unsigned CsRoundBase = 7;
+  localparam int unsigned CsShiftBase = 8;
+  localparam int unsigned CsAmountW = 5;
+
+  // residual norm
+  localparam int signed RootPoint = 10;
+  localparam int unsigned RootWideW = SqrtW + (1 << (HalfExpW - 1));
+  localparam int unsigned RootOutW = QrElemW - 1;
+  localparam logic [QrElemW-1:0] RootMax = QrElemW'((1 << RootOutW) - 1);
+
+  typedef struct packed {
+    logic signed [PartW-1:0] hi_hi;
+    logic signed [PartW-1:0] hi_lo;
+    logic signed [PartW-1:0] lo_lo;
+  } square_parts_t;
+
+  // the op, the pre-shift and the zero flag travel through kc_rsqrt in its tag fields
+  typedef struct packed {
+    logic zero;
+    logic [PreHalfW-1:0] pre_half;
+  } pivot_tag_t;
+
+  logic [OutStage:SquareStage] valid_q;
+  kc_qr_op_e op_q[OutStage:SquareStage];
+
+  logic signed [QrElemW-1:0] p, q;
+  square_parts_t p_parts, q_parts;
+  square_parts_t p_parts_q, q_parts_q;
+  logic [QrResW-1:0] res_sum_q;
+  logic signed [QrElemW-1:0] p_q[CsPartStage:SumStage];
+  logic signed [QrElemW-1:0] q_q[CsPartStage:SumStage];
+  logic signed [SumW-1:0] square_sum;
+  logic [QrResW-1:0] d_q[RootStage:PivotStage];
+
+  logic [PreHalfW-1:0] pre_half;
+  logic d_zero;
+  logic [AccW-1:0] pivot_wide;
+  kc_pivot_t pivot;
+  pivot_tag_t pivot_tag, root_tag;
+  logic rsqrt_valid;
+  kc_root_t rsqrt_out;
+
+  logic signed [HalfExpW-1:0] half_exp;
+  logic [NormAmountW-1:0] norm_amount;
+  logic [NormWideW-1:0] norm_wide;
+  logic [NormW-1:0] norm_q;
+  logic [RcpSqW-1:0] rcp_sq_q;
+  logic [RecipW-1:0] rcp_q[YStage:ProdStage];
+  logic signed [HalfExpW-1:0] half_exp_q[CsStage:ProdStage];
+  logic [ProdPartW-1:0] prod_hi_q, prod_lo_q;
+  logic [ProdW-1:0] err_full;
+  logic [ErrW-1:0] err_q;
+  logic [YProdW-1:0] y_prod;
+  logic [QrYW-1:0] y_q[CsStage:CsPartStage];
+
+  logic signed [HalfExpW:0] root_left;
+  logic [RootWideW-1:0] root_wide;
+  logic [SqrtW:0] root_right;
+  logic [QrElemW-1:0] root;
+  logic root_sat;
+  logic [QrElemW-1:0] root_q[CsStage:ProdStage];
+  logic root_sat_q[CsStage:ProdStage];
+
+  logic [CsAmountW-1:0] cs_round_at;
+  logic [CsAmountW-1:0] cs_amount;
+  logic signed [CsPartW-1:0] c_hi_q, c_lo_q, s_hi_q, s_lo_q;
+  logic signed [CsSumW-1:0] c_sum, s_sum;
+  logic signed [QrCsW-1:0] c, s;
+  logic c_sat, s_sat;
+  kc_qr_gen_t gen_q;
+
+  // the low product bits fall below the truncations of the newton step
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProdW-1:0] err_low;
+  logic [YProdW-1:0] y_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic square_parts_t square_parts(input logic signed [QrElemW-1:0] value);
+    logic signed [HiW:0] hi;
+    logic signed [SplitW:0] lo;
+    hi = (HiW + 1)'(value >>> SplitW);
+    lo = $signed({1'b0, value[SplitW-1:0]});
+    square_parts.hi_hi = PartW'(hi * hi);
+    square_parts.hi_lo = PartW'(hi * lo);
+    square_parts.lo_lo = PartW'(lo * lo);
+  endfunction
+
+  function automatic logic signed [SumW-1:0] square_of(input square_parts_t parts);
+    return (SumW'(parts.hi_hi) <<< (2 * SplitW)) + (SumW'(parts.hi_lo) <<< (SplitW + 1)) +
+        SumW'(parts.lo_lo);
+  endfunction
+
+  function automatic logic signed [QrCsW-1:0] clip_cs(input logic signed [CsSumW-1:0] value);
+    if (value > CsSumW'((1 << (QrCsW - 1)) - 1)) return QrCsW'((1 << (QrCsW - 1)) - 1);
+    if (value < -CsSumW'(1 << (QrCsW - 1))) return QrCsW'(-(1 << (QrCsW - 1)));
+    return QrCsW'(value);
+  endfunction
+
+  // valid and op pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {
+        valid_q[OutStage-1:SquareStage],
+        issue_valid_i && (issue_i.op inside {QrRotate, QrRecip, QrRoot})
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid_i) op_q[SquareStage] <= issue_i.op;
+    for (int n = SquareStage + 1; n <= OutStage; n++) begin
+      if (valid_q[n-1]) op_q[n] <= op_q[n-1];
+    end
+  end
+
+  // operands: q is zero for a reciprocal, and the root takes the residual sum alone
+  assign p = (op_q[SquareStage] == QrRoot) ? '0 : diag_i;
+  assign q = (op_q[SquareStage] == QrRotate) ? ctx_elem_i : '0;
+  assign p_parts = square_parts(p);
+  assign q_parts = square_parts(q);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[SquareStage]) begin
+      p_parts_q <= p_parts;
+      q_parts_q <= q_parts;
+      res_sum_q <= res_sum_i;
+      p_q[SumStage] <= p;
+      q_q[SumStage] <= q;
+    end
+    for (int n = SumStage + 1; n <= CsPartStage; n++) begin
+      if (valid_q[n-1]) begin
+        p_q[n] <= p_q[n-1];
+        q_q[n] <= q_q[n-1];
+      end
+    end
+  end
+
+  // d = p^2 + q^2
+  assign square_sum = square_of(p_parts_q) + square_of(q_parts_q);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[SumStage]) begin
+      d_q[PivotStage] <= (op_q[SumStage] == QrRoot) ? res_sum_q : square_sum[QrResW-1:0];
+    end
+    for (int n = PivotStage + 1; n <= RootStage; n++) begin
+      if (valid_q[n-1]) d_q[n] <= d_q[n-1];
+    end
+  end
+
+  // smallest even pre-shift k that brings d below the unit's limit
+  always_comb begin
+    pre_half = PreHalfW'(MaxPreHalf);
+    for (int j = MaxPreHalf; j >= 0; j--) begin
+      if ((d_q[PivotStage] >> (PivotLimitW + 2 * j)) == '0) pre_half = PreHalfW'(j);
+    end
+  end
+
+  // a zero residual sum still goes through the unit as 1, and its root is forced to 0
+  assign d_zero = d_q[PivotStage] == '0;
+  assign pivot_wide = AccW'(d_q[PivotStage] >> {pre_half, 1'b0});
+  assign pivot_tag.zero = d_zero;
+  assign pivot_tag.pre_half = pre_half;
+  assign pivot.slot = pivot_tag;
+  assign pivot.col = op_q[PivotStage];
+  assign pivot.value = d_zero ? AccW'(1) : pivot_wide;
+
+  kc_rsqrt u_rsqrt (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[PivotStage]),
+      .in_i       (pivot),
+      .out_valid_o(rsqrt_valid),
+      .out_o      (rsqrt_out)
+  );
+
+  assign root_tag = rsqrt_out.slot;
+  assign half_exp = rsqrt_out.half_exp + HalfExpW'(root_tag.pre_half);
+
+  // D = d << (16 - 2h) or d >> (2h - 16), as one right shift of d << 30
+  assign norm_amount = NormAmountW'(2 * half_exp + HalfExpW'(MaxNormLeft - NormShift));
+  assign norm_wide = {d_q[RootStage], MaxNormLeft'(0)} >> norm_amount;
+
+  // residual norm
+  assign root_left = (HalfExpW + 1)'(half_exp) - (HalfExpW + 1)'(RootPoint);
+  assign root_wide = RootWideW'(rsqrt_out.root) << root_left[HalfExpW-2:0];
+  assign root_right = ((SqrtW + 1)'(rsqrt_out.root) + ((SqrtW + 1)'(1) << (-root_left - 1))) >>
+      (-root_left);
+
+  always_comb begin
+    root = '0;
+    root_sat = 1'b0;
+    if (root_tag.zero) begin
+      root = '0;
+    end else if (!root_left[HalfExpW]) begin
+      root_sat = root_wide > RootWideW'(RootMax);
+      root = root_sat ? RootMax : QrElemW'(root_wide);
+    end else begin
+      root = QrElemW'(root_right);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[RootStage]) begin
+      norm_q <= norm_wide[NormW-1:0];
+      rcp_sq_q <= RcpSqW'(rsqrt_out.recip) * RcpSqW'(rsqrt_out.recip);
+      rcp_q[ProdStage] <= rsqrt_out.recip;
+      half_exp_q[ProdStage] <= half_exp;
+      root_q[ProdStage] <= root;
+      root_sat_q[ProdStage] <= root_sat;
+    end
+    for (int n = ProdStage + 1; n <= CsStage; n++) begin
+      if (valid_q[n-1]) begin
+        half_exp_q[n] <= half_exp_q[n-1];
+        root_q[n] <= root_q[n-1];
+        root_sat_q[n] <= root_sat_q[n-1];
+      end
+    end
+    for (int n = ProdStage + 1; n <= YStage; n++) begin
+      if (valid_q[n-1]) rcp_q[n] <= rcp_q[n-1];
+    end
+  end
+
+  // t = (D * RCP^2) >> 36 in two halves of D, and 3 * 2^30 - t taken as one biased subtraction
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ProdStage]) begin
+      prod_hi_q <= ProdPartW'(norm_q[NormW-1:NormSplitW]) * ProdPartW'(rcp_sq_q);
+      prod_lo_q <= ProdPartW'(norm_q[NormSplitW-1:0]) * ProdPartW'(rcp_sq_q);
+    end
+  end
+
+  assign err_full = ErrBias - (ProdW'(prod_hi_q) << NormSplitW) - ProdW'(prod_lo_q);
+  assign err_low  = err_full;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ErrStage]) err_q <= err_full[ErrShift+:ErrW];
+  end
+
+  // y = (RCP * (3 * 2^30 - t)) >> 26
+  assign y_prod = YProdW'(rcp_q[YStage]) * YProdW'(err_q);
+  assign y_low  = y_prod;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[YStage]) y_q[CsPartStage] <= y_prod[YShift+:QrYW];
+    for (int n = CsPartStage + 1; n <= CsStage; n++) begin
+      if (valid_q[n-1]) y_q[n] <= y_q[n-1];
+    end
+  end
+
+  // c and s: products on the two halves of p and q, with the rounding half in the low one
+  assign cs_round_at = CsAmountW'(half_exp_q[CsPartStage] + HalfExpW'(CsRoundBase));
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[CsPartStage]) begin
+      c_hi_q <= CsPartW'(p_q[CsPartStage] >>> SplitW) * $signed({1'b0, y_q[CsPartStage]});
+      s_hi_q <= CsPartW'(q_q[CsPartStage] >>> SplitW) * $signed({1'b0, y_q[CsPartStage]});
+      c_lo_q <= $signed(
+          CsPartW'(p_q[CsPartStage][SplitW-1:0]) * CsPartW'(y_q[CsPartStage]) +
+          (CsPartW'(1) << cs_round_at)
+      );
+      s_lo_q <= $signed(
+          CsPartW'(q_q[CsPartStage][SplitW-1:0]) * CsPartW'(y_q[CsPartStage]) +
+          (CsPartW'(1) << cs_round_at)
+      );
+    end
+  end
+
+  assign cs_amount = CsAmountW'(half_exp_q[CsStage] + HalfExpW'(CsShiftBase));
+  assign c_sum = ((CsSumW'(c_hi_q) <<< SplitW) + CsSumW'(c_lo_q)) >>> cs_amount;
+  assign s_sum = ((CsSumW'(s_hi_q) <<< SplitW) + CsSumW'(s_lo_q)) >>> cs_amount;
+  assign c = clip_cs(c_sum);
+  assign s = clip_cs(s_sum);
+  assign c_sat = CsSumW'(c) != c_sum;
+  assign s_sat = CsSumW'(s) != s_sum;
+
+  // result
+  always_ff @(posedge clk_i) begin
+    if (valid_q[CsStage]) begin
+      gen_q.c <= c;
+      gen_q.s <= s;
+      gen_q.y <= y_q[CsStage];
+      gen_q.half_exp <= half_exp_q[CsStage];
+      gen_q.root <= (op_q[CsStage] == QrRoot) ? root_q[CsStage] : '0;
+      unique case (op_q[CsStage])
+        QrRotate: gen_q.sat <= c_sat || s_sat;
+        QrRoot:   gen_q.sat <= root_sat_q[CsStage];
+        default:  gen_q.sat <= 1'b0;
+      endcase
+    end
+  end
+
+  assign gen_valid_o = valid_q[OutStage];
+  assign gen_o = gen_q;
+
+  // checks
+  `KC_ASSERT_KNOWN(gen_issue_valid_known_a, issue_valid_i)
+  `KC_ASSERT(gen_issue_known_a, issue_valid_i |-> !$isunknown(issue_i.op))
+  `KC_ASSERT(gen_diag_known_a, valid_q[SquareStage] && op_q[SquareStage] != QrRoot |-> !$isunknown
+                               (diag_i))
+  `KC_ASSERT(gen_ctx_elem_known_a,
+             valid_q[SquareStage] && op_q[SquareStage] == QrRotate |-> !$isunknown(ctx_elem_i))
+  `KC_ASSERT(gen_res_sum_known_a,
+             valid_q[SquareStage] && op_q[SquareStage] == QrRoot |-> !$isunknown(res_sum_i))
+  `KC_ASSERT(gen_square_fits_a,
+             valid_q[SumStage] && op_q[SumStage] != QrRoot |-> square_sum >>> QrResW == '0)
+  `KC_ASSERT(gen_pivot_nonzero_a, valid_q[PivotStage] && op_q[PivotStage] != QrRoot |-> !d_zero)
+  `KC_ASSERT(gen_rsqrt_aligned_a, rsqrt_valid == valid_q[RootStage])
+  `KC_ASSERT(gen_rsqrt_op_a, rsqrt_valid |-> rsqrt_out.col == op_q[RootStage])
+  `KC_ASSERT(gen_norm_fits_a, valid_q[RootStage] |-> norm_wide >> NormW == '0)
+  `KC_ASSERT(
+      gen_err_range_a,
+      valid_q[YStage] && !(op_q[YStage] == QrRoot && root_q[YStage] == '0) |-> err_q[ErrW-1] != err_q[ErrW-2])
+  `KC_ASSERT(gen_out_known_a, gen_valid_o |-> !$isunknown(gen_o))
+  `KC_ASSERT(gen_root_zero_a, gen_valid_o && op_q[OutStage] != QrRoot |-> gen_o.root == '0)
+  `KC_COVER(gen_rotate_c, gen_valid_o && op_q[OutStage] == QrRotate)
+  `KC_COVER(gen_recip_c, gen_valid_o && op_q[OutStage] == QrRecip)
+  `KC_COVER(gen_root_zero_c, valid_q[RootStage] && root_tag.zero)
+  `KC_COVER(gen_root_clip_c, valid_q[RootStage] && root_sat)
+  `KC_COVER(gen_root_left_c, valid_q[RootStage] && !root_tag.zero && !root_left[HalfExpW])
+  `KC_COVER(gen_pre_shift_c, valid_q[PivotStage] && pre_half != '0)
+  `KC_COVER(gen_pre_shift_max_c, valid_q[PivotStage] && pre_half == PreHalfW'(MaxPreHalf))
+  `KC_COVER(gen_back_to_back_c, valid_q[SquareStage] && valid_q[SumStage])
+
+endmodule
