@@ -55,7 +55,8 @@ module kc_qr_gen
   localparam int unsigned ProdW = NormW + RcpSqW;
   localparam int unsigned ErrShift = 36;
   localparam int unsigned ErrW = 32;
-  localparam logic [ProdW-1:0] ErrBias = (ProdW'(3) << (ErrShift + 30)) + ((ProdW'(1) << ErrShift) - 1);
+  localparam logic [ProdW-1:0] ErrBias = (ProdW'(3) << (ErrShift + 30)) +
+      ((ProdW'(1) << ErrShift) - 1);
   localparam int unsigned YProdW = RecipW + ErrW;
   localparam int unsigned YShift = 26;
 
@@ -358,6 +359,12 @@ module kc_qr_gen
   assign gen_o = gen_q;
 
   // checks
+`ifndef SYNTHESIS
+  // a zero residual sum runs the newton step on 1 with a zero D, so its error term is meaningless
+  logic err_checked;
+  assign err_checked = valid_q[YStage] && !(op_q[YStage] == QrRoot && root_q[YStage] == '0);
+`endif
+
   `KC_ASSERT_KNOWN(gen_issue_valid_known_a, issue_valid_i)
   `KC_ASSERT(gen_issue_known_a, issue_valid_i |-> !$isunknown(issue_i.op))
   `KC_ASSERT(gen_diag_known_a, valid_q[SquareStage] && op_q[SquareStage] != QrRoot |-> !$isunknown
@@ -372,9 +379,7 @@ module kc_qr_gen
   `KC_ASSERT(gen_rsqrt_aligned_a, rsqrt_valid == valid_q[RootStage])
   `KC_ASSERT(gen_rsqrt_op_a, rsqrt_valid |-> rsqrt_out.col == op_q[RootStage])
   `KC_ASSERT(gen_norm_fits_a, valid_q[RootStage] |-> norm_wide >> NormW == '0)
-  `KC_ASSERT(
-      gen_err_range_a,
-      valid_q[YStage] && !(op_q[YStage] == QrRoot && root_q[YStage] == '0) |-> err_q[ErrW-1] != err_q[ErrW-2])
+  `KC_ASSERT(gen_err_range_a, err_checked |-> err_q[ErrW-1] != err_q[ErrW-2])
   `KC_ASSERT(gen_out_known_a, gen_valid_o |-> !$isunknown(gen_o))
   `KC_ASSERT(gen_root_zero_a, gen_valid_o && op_q[OutStage] != QrRoot |-> gen_o.root == '0)
   `KC_COVER(gen_rotate_c, gen_valid_o && op_q[OutStage] == QrRotate)
