@@ -61,6 +61,7 @@ module tb_kc_qr_gen;
   int others = 0;
   int back_to_back = 0;
   int pre_shifted = 0;
+  int below_limit = 0;
   int odd_length = 0;
   int even_length = 0;
   int overflow_cases = 0;
@@ -216,6 +217,8 @@ module tb_kc_qr_gen;
     d = longint'(item.p * item.p + item.q * item.q);
     r = spec_rsqrt(d);
     if (r.k != 0) pre_shifted++;
+    // kc_rsqrt takes values below 2^47, so these are pre-shifted by the design but not here
+    if (d >= (64'd1 << 47) && d < (64'd1 << 48)) below_limit++;
     if (r.length % 2 == 1) odd_length++;
     else even_length++;
     if (r.overflow) overflow_cases++;
@@ -421,13 +424,13 @@ module tb_kc_qr_gen;
     idle(Latency + 2);
 
     if (pending.size() != 0) $error("%0d ops without a result", pending.size());
-    if (pre_shifted == 0 || overflow_cases == 0 || odd_length == 0 || even_length == 0)
+    if (pre_shifted == 0 || below_limit == 0 || overflow_cases == 0 || odd_length == 0 ||
+        even_length == 0)
       $error(
-          "normalization cases missed: pre-shift %0d, round-up %0d, odd %0d, even %0d",
+          "normalization cases missed: pre-shift %0d, 2^47 to 2^48 %0d, round-up %0d",
           pre_shifted,
-          overflow_cases,
-          odd_length,
-          even_length
+          below_limit,
+          overflow_cases
       );
     if (root_zero == 0 || root_left == 0 || root_right == 0 || root_clipped == 0)
       $error(
@@ -440,8 +443,8 @@ module tb_kc_qr_gen;
     if (back_to_back == 0) $error("no back-to-back ops");
     $display("checked %0d of %0d: %0d rotate, %0d recip, %0d root, %0d other ops, %0d back to back",
              checked, sent - others, rotates, recips, roots, others, back_to_back);
-    $display("pre-shifted %0d, round-up %0d, odd length %0d, even length %0d", pre_shifted,
-             overflow_cases, odd_length, even_length);
+    $display("pre-shifted %0d, from 2^47 to 2^48 %0d, round-up %0d, odd %0d, even %0d",
+             pre_shifted, below_limit, overflow_cases, odd_length, even_length);
     $display("root: zero %0d, h >= 10 %0d, h < 10 %0d, clipped %0d", root_zero, root_left,
              root_right, root_clipped);
     $display("worst |c - c_exact|, |s - s_exact| %f LSB (bound %f)", worst_cs, CsBound);
