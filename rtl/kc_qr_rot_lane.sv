@@ -52,8 +52,8 @@ module kc_qr_rot_lane
 );
 
   localparam int unsigned NumEntries = NumSlots * QrNumContexts;
-  localparam int unsigned SplitW = QrElemW / 2;
-  localparam int unsigned ProdW = QrCsW + SplitW + 1;
+  localparam int unsigned SplitW = QrCsW / 2;
+  localparam int unsigned ProdW = QrElemW + SplitW + 1;
   localparam int unsigned SumW = QrElemW + QrCsW + 1;
   localparam logic signed [ProdW-1:0] RoundHalf = ProdW'(1) <<< (QrCsFrac - 1);
   localparam int unsigned MoveW = AW + (1 << QrShiftW);
@@ -89,8 +89,8 @@ module kc_qr_rot_lane
   function automatic split_prod_t split_mult(input logic signed [QrCsW-1:0] factor,
                                              input logic signed [QrElemW-1:0] value,
                                              input logic signed [ProdW-1:0] addend);
-    split_mult.hi = ProdW'(factor) * ProdW'(value >>> SplitW);
-    split_mult.lo = ProdW'(factor) * $signed({1'b0, value[SplitW-1:0]}) + addend;
+    split_mult.hi = ProdW'(factor >>> SplitW) * ProdW'(value);
+    split_mult.lo = $signed({1'b0, factor[SplitW-1:0]}) * ProdW'(value) + addend;
   endfunction
 
   function automatic logic signed [SumW-1:0] join_prod(input split_prod_t prod);
@@ -106,7 +106,8 @@ module kc_qr_rot_lane
   assign issue_elem_o = ctx_q[issue_entry_i];
   assign fetch_elem_o = fetch_q;
 
-  // products
+  // products, split on the halves of c and s so that r, which comes late from the r store's ram,
+  // is not the recoded operand
   always_ff @(posedge clk_i) begin
     if (prod_valid_i) begin
       cr_q <= split_mult(c_i, r_i, RoundHalf);
