@@ -113,9 +113,7 @@ module kc_qr_gen
   logic [RecipW-1:0] rcp_q[YStage:ProdStage];
   logic signed [HalfExpW-1:0] half_exp_q[CsStage:ProdStage];
   logic [ProdPartW-1:0] prod_hi_q, prod_lo_q;
-  logic [ProdW-1:0] err_full;
   logic [ErrW-1:0] err_q;
-  logic [YProdW-1:0] y_prod;
   logic [QrYW-1:0] y_q[CsStage:CsPartStage];
 
   logic signed [HalfExpW:0] root_left;
@@ -136,8 +134,8 @@ module kc_qr_gen
 
   // the low product bits fall below the truncations of the newton step
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProdW-1:0] err_low;
-  logic [YProdW-1:0] y_low;
+  logic [ProdW-1:0] err_full;
+  logic [YProdW-1:0] y_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic square_parts_t square_parts(input logic signed [QrElemW-1:0] value);
@@ -296,7 +294,6 @@ module kc_qr_gen
   end
 
   assign err_full = ErrBias - (ProdW'(prod_hi_q) << NormSplitW) - ProdW'(prod_lo_q);
-  assign err_low  = err_full;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[ErrStage]) err_q <= err_full[ErrShift+:ErrW];
@@ -304,7 +301,6 @@ module kc_qr_gen
 
   // y = (RCP * (3 * 2^30 - t)) >> 26
   assign y_prod = YProdW'(rcp_q[YStage]) * YProdW'(err_q);
-  assign y_low  = y_prod;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[YStage]) y_q[CsPartStage] <= y_prod[YShift+:QrYW];
