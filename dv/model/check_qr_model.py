@@ -13,9 +13,25 @@ LSB_TOLERANCE = 2.0
 X_TOLERANCE = 1.0
 
 
+class Tally:
+    """Failures of one check, of which the first few are printed, and the worst value of each error."""
+
+    def __init__(self):
+        self.errors = 0
+        self.worst = {}
+
+    def track(self, **values):
+        for name, value in values.items():
+            self.worst[name] = max(self.worst.get(name, 0.0), value)
+
+    def fail(self, message):
+        self.errors += 1
+        if self.errors <= 5:
+            print(message)
+
+
 def check_rsqrt(rng):
-    errors = 0
-    worst_y = worst_sq = 0.0
+    tally = Tally()
     samples = [1, 2, 3, 4, 5, 2**16 - 1, 2**16, 2**47 - 1, 2**48 - 1, 2**48, 2**49 + 1, 2**56 - 1, 2**60 + 7]
     samples += [int(v) for v in rng.integers(1, 2**20, 3000)]
     samples += [int(v) for v in rng.integers(1, 2**62, 3000)]
@@ -23,14 +39,11 @@ def check_rsqrt(rng):
         y, h, sq = qm.rsqrt(d)
         error_y = abs(y * 2.0 ** (-30 - h) * math.sqrt(d) - 1.0)
         error_sq = abs(sq * 2.0 ** (h - 10) / math.sqrt(d) - 1.0)
-        worst_y = max(worst_y, error_y)
-        worst_sq = max(worst_sq, error_sq)
+        tally.track(y=error_y, sq=error_sq)
         if error_y > 2.0**-20 or error_sq > 2.0**-15:
-            errors += 1
-            if errors <= 5:
-                print(f"rsqrt d={d}: y {y} h {h} sq {sq}, errors {error_y:.2e} {error_sq:.2e}")
-    print(f"rsqrt: {len(samples)} inputs, worst relative error y {worst_y:.2e}, SQ {worst_sq:.2e}")
-    return errors
+            tally.fail(f"rsqrt d={d}: y {y} h {h} sq {sq}, errors {error_y:.2e} {error_sq:.2e}")
+    print(f"rsqrt: {len(samples)} inputs, worst relative error y {tally.worst['y']:.2e}, SQ {tally.worst['sq']:.2e}")
+    return tally.errors
 
 
 def float_reference(a, b):
@@ -75,8 +88,7 @@ def compare_problem(a, b, label, opcode=1):
 
 
 def check_random(rng, count):
-    errors = 0
-    worst = worst_x = 0.0
+    tally = Tally()
     checked = 0
     while checked < count:
         n = int(rng.integers(1, 9))
@@ -89,19 +101,18 @@ def check_random(rng, count):
             continue
         result, problem = compare_problem(a, b, f"random {m}x{n}")
         if result is None:
-            print(f"random {m}x{n}: {qm.STATUS_NAMES[problem.status]} at {problem.fail_col} on a full-rank matrix")
-            errors += 1
+            tally.fail(f"random {m}x{n}: {qm.STATUS_NAMES[problem.status]} at {problem.fail_col} on a full-rank matrix")
             continue
         checked += 1
         error, x_error = result
-        worst = max(worst, error)
-        worst_x = max(worst_x, x_error)
+        tally.track(r=error, x=x_error)
         if error > LSB_TOLERANCE or x_error > X_TOLERANCE or problem.sat:
-            errors += 1
-            if errors <= 5:
-                print(f"random {m}x{n}: R error {error:.2f} LSB, x error {x_error:.2f}, sat {problem.sat}")
-    print(f"random: {checked} problems, worst R/z/residual error {worst:.2f} LSB, worst x error {worst_x:.2f} of its bound")
-    return errors
+            tally.fail(f"random {m}x{n}: R error {error:.2f} LSB, x error {x_error:.2f}, sat {problem.sat}")
+    print(
+        f"random: {checked} problems, worst R/z/residual error {tally.worst['r']:.2f} LSB, "
+        f"worst x error {tally.worst['x']:.2f} of its bound"
+    )
+    return tally.errors
 
 
 def expect(condition, message):

@@ -68,8 +68,7 @@ def rsqrt(d):
 
 class Problem:
     def __init__(self, m, n, opcode, epsilon):
-        self.m = m
-        self.n = n
+        self.m, self.n = m, n
         self.opcode = opcode
         self.epsilon = epsilon
         self.shift = 0
@@ -208,6 +207,23 @@ def solve_problem(a, b, opcode=0, epsilon=0):
 # descriptors, records and memory
 
 
+# descriptor fields as (word, lowest bit, mask)
+DESCRIPTOR_FIELDS = {
+    "opcode": (0, 0, 0xF),
+    "rows": (0, 8, 0x7F),
+    "cols": (0, 16, 0xF),
+    "user_tag": (1, 0, 0xFFFF),
+    "a_addr": (2, 0, 0xFFFFFFFF),
+    "r_addr": (3, 0, 0xFFFFFFFF),
+    "x_addr": (4, 0, 0xFFFFFFFF),
+}
+
+# bits of each word that the block reads; the rest may carry junk
+USED_BITS = [0] * 8
+for _word, _low, _mask in DESCRIPTOR_FIELDS.values():
+    USED_BITS[_word] |= _mask << _low
+
+
 class Descriptor:
     def __init__(self, opcode=0, rows=1, cols=1, user_tag=0, a_addr=0, r_addr=0, x_addr=0, junk=None):
         self.opcode = opcode
@@ -220,17 +236,10 @@ class Descriptor:
         self.junk = junk or [0] * 8
 
     def words(self):
-        words = [
-            (self.opcode & 0xF) | (self.rows & 0x7F) << 8 | (self.cols & 0xF) << 16,
-            self.user_tag & 0xFFFF,
-            self.a_addr & 0xFFFFFFFF,
-            self.r_addr & 0xFFFFFFFF,
-            self.x_addr & 0xFFFFFFFF,
-            0,
-            0,
-            0,
-        ]
-        return [word | extra for word, extra in zip(words, self.junk)]
+        words = list(self.junk)
+        for name, (word, low, mask) in DESCRIPTOR_FIELDS.items():
+            words[word] = words[word] & ~(mask << low) | (getattr(self, name) & mask) << low
+        return words
 
     def to_bytes(self):
         return b"".join(word.to_bytes(4, "little") for word in self.words())
@@ -238,19 +247,8 @@ class Descriptor:
     @classmethod
     def from_bytes(cls, data):
         words = [int.from_bytes(data[4 * i : 4 * i + 4], "little") for i in range(8)]
-        return cls(
-            opcode=words[0] & 0xF,
-            rows=(words[0] >> 8) & 0x7F,
-            cols=(words[0] >> 16) & 0xF,
-            user_tag=words[1] & 0xFFFF,
-            a_addr=words[2],
-            r_addr=words[3],
-            x_addr=words[4],
-        )
-
-
-# bits of each word that the block reads; the rest may carry junk
-USED_BITS = [0x000F7F0F, 0x0000FFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0, 0, 0]
+        fields = {name: words[word] >> low & mask for name, (word, low, mask) in DESCRIPTOR_FIELDS.items()}
+        return cls(**fields)
 
 
 def random_junk(rng):

@@ -1,0 +1,2 @@
+-F ../../rtl/kc_qr.f
+kc_qr_tb.sv
