@@ -128,14 +128,15 @@ class AxiMemory:
         self.r_queue.clear()
         self.b_due = {}
 
-    def fail_reads(self, start, end, response=2, whole_burst=True, count=1):
+    def fail_reads(self, start, end, response=2, whole_burst=True, count=1, skip=0):
         """Answer the next count read bursts that overlap [start, end) with an error.
 
-        Without whole_burst only the beats inside the range fail. The start
-        address of every failed burst is kept in hits.
+        Without whole_burst only the beats inside the range fail. The first
+        skip overlapping bursts are answered normally. The start address of
+        every failed burst is kept in hits.
         """
         rule = {"start": start, "end": end, "response": response, "whole": whole_burst,
-                "count": count, "hits": []}
+                "count": count, "skip": skip, "hits": []}
         self.read_rules.append(rule)
         return rule
 
@@ -172,6 +173,9 @@ class AxiMemory:
         end = address + BEAT * beats
         for rule in self.read_rules:
             if rule["count"] == 0 or not (address < rule["end"] and rule["start"] < end):
+                continue
+            if rule["skip"]:
+                rule["skip"] -= 1
                 continue
             if rule["count"] is not None:
                 rule["count"] -= 1
@@ -876,6 +880,10 @@ class Client:
             env.monitor.record_responses[address] = responses - 1
         self.results.append((job, seen))
         self.retired.append(address)
+        self.check_retired(index, address, record, job, seen)
+
+    def check_retired(self, index, address, record, job, seen):
+        env = self.env
         decoded = km.decode_record(seen)
         env.cover(f"status_{km.STATUS_NAMES.get(decoded['status'], decoded['status'])}")
         env.cover(f"phase_{decoded['phase']}")
