@@ -1,0 +1,292 @@
+from collections import Counter
+
+import cocotb
+import numpy as np
+
+import kc_model as km
+import kc_qr_model as qm
+from kc_env import BEAT, MEM_BASE, MEM_SIZE, Client, Env, client_of_id, cycle_now, run_batch
+
+WINDOW_BYTES = MEM_SIZE // km.NUM_CLIENTS
+RING_BYTES = 0x400
+STALL_BUDGET = 20000
+DESC_READ = "descriptor"
+DATA_READ = "data"
+
+
+def window_of(client):
+    base = MEM_BASE + WINDOW_BYTES * client
+    return base, base + WINDOW_BYTES
+
+
+class Task:
+    """A problem that is written to memory when its descriptor is posted.
+
+    changes overrides descriptor fields after placement, for bad descriptors.
+    The rows go to address when it is given, else to the client's arena.
+    """
+
+    def __init__(self, a, b, opcode=0, tag=0, changes=None, junk=None, address=None, read_error=False,
+                 write_error=False):
+        self.a = np.asarray(a, dtype=np.int64)
+        self.b = np.asarray(b, dtype=np.int64)
+        self.opcode = opcode
+        self.tag = tag
+        self.changes = changes or {}
+        self.junk = junk
+        self.address = address
+        self.read_error = read_error
+        self.write_error = write_error
+
+    @property
+    def rows(self):
+        return self.a.shape[0]
+
+    @property
+    def cols(self):
+        return self.a.shape[1]
+
+
+class QrEnv(Env):
+    def __init__(self, dut, seed=1, inst_id=0x5A):
+        super().__init__(dut, seed, inst_id)
+        self.model = qm.RegisterModel(inst_id)
+        self.beat_strobes = {}
+        self.beat_writes = Counter()
+        self.row_reads = Counter()
+        self.read_ids = {DESC_READ: set(), DATA_READ: set()}
+        self.latencies = []
+
+    def ring_of(self, address):
+        return next((c for c, (start, end) in self.record_ranges.items() if start <= address < end), None)
+
+    def on_read_address(self, arid, address, length):
+        super().on_read_address(arid, address, length)
+        kind = DESC_READ if self.ring_of(address) is not None else DATA_READ
+        self.read_ids[kind].add(arid)
+        if kind == DATA_READ:
+            if len(self.read_ids[DATA_READ]) == km.NUM_CLIENTS * 4:
+                self.error(f"read 0x{address:08x}: row reads have used all 16 ids")
+            for beat in range(length + 1):
+                self.row_reads[address + BEAT * beat] += 1
+
+    def check_read_ids(self):
+        """Some id that carried descriptor fetches never carried a row read."""
+        reserved = self.read_ids[DESC_READ] - self.read_ids[DATA_READ]
+        self.check(reserved, f"descriptor ids {sorted(self.read_ids[DESC_READ])} all carried row reads too")
+
+    def on_write_address(self, awid, address):
+        super().on_write_address(awid, address)
+        if client_of_id(awid) is None:
+            self.beat_writes[address] += 1
+
+    def on_write_data(self, awid, address, strobe, data):
+        super().on_write_data(awid, address, strobe, data)
+        if client_of_id(awid) is not None:
+            return
+        expected = self.beat_strobes.get(address)
+        if expected is None:
+            self.error(f"data write 0x{address:08x} to no output beat of a posted job")
+            return
+        if strobe != expected:
+            self.error(f"data write 0x{address:08x}: strobe 0x{strobe:08x}, expected 0x{expected:08x}")
+        outside = bytes(0 if strobe >> byte & 1 else data[byte] for byte in range(BEAT))
+        if any(outside):
+            self.error(f"data write 0x{address:08x}: data outside the strobes is not zero")
+
+    def check_row_reads(self, job, label):
+        """Rows up to the sixteenth are read once, later rows twice."""
+        for i in range(job.desc.rows):
+            address = job.desc.a_addr + BEAT * i
+            expected = 1 if i < qm.ROWS_READ_ONCE else 2
+            if self.row_reads[address] != expected:
+                self.error(f"{label}: row {i} read {self.row_reads[address]} times, expected {expected}")
+                return
+
+    def check_beat_writes(self, job, label):
+        for address in job.beats:
+            if self.beat_writes[address] != 1:
+                self.error(f"{label}: beat 0x{address:08x} written {self.beat_writes[address]} times")
+                return
+
+
+class QrClient(Client):
+    def __init__(self, env, index, ring_size=16, epsilon=0, window=None):
+        win_base, win_limit = window or window_of(index)
+        super().__init__(env, index, win_base, ring_size, win_base, win_limit, epsilon)
+        self.arena_start = win_base + RING_BYTES
+        self.arena_end = win_limit
+        self.next_free = self.arena_start
+        self.watch = None
+
+    def allocate(self, size):
+        """Output and row space from a circular arena that must not overrun a pending job."""
+        if self.next_free + size > self.arena_end:
+            self.next_free = self.arena_start
+        start = self.next_free
+        self.next_free += size
+        for _, _, _, job in self.pending:
+            for low, high in qm.job_ranges(job.desc):
+                if start < high and low < start + size:
+                    raise RuntimeError(f"client {self.index}: arena overran pending tag 0x{job.desc.user_tag:04x}")
+        return start
+
+    def pin(self, task):
+        """Fix the task's space now, for rules that need its addresses before it is posted."""
+        size = BEAT * (task.rows + task.cols + 1)
+        if self.next_free + size > self.arena_end:
+            raise RuntimeError(f"client {self.index}: pinned tasks do not fit in the arena")
+        task.address = self.allocate(size)
+        return task.address
+
+    def place(self, task):
+        m, n = task.rows, task.cols
+        base = self.allocate(BEAT * (m + n + 1)) if task.address is None else task.address
+        desc = qm.Descriptor(
+            opcode=task.opcode,
+            rows=m,
+            cols=n,
+            user_tag=task.tag,
+            a_addr=base,
+            r_addr=base + BEAT * m,
+            x_addr=base + BEAT * (m + n),
+            junk=task.junk,
+        )
+        desc.block = (base, base + BEAT * (m + n + 1))
+        rows = bytearray(qm.pack_rows(task.a, task.b))
+
+        # ignored elements of each row carry noise
+        for i in range(m):
+            for e in range(n, qm.RHS_ELEMENT):
+                value = int(self.env.rng.integers(-32768, 32768))
+                rows[BEAT * i + 2 * e : BEAT * i + 2 * e + 2] = value.to_bytes(2, "little", signed=True)
+        self.env.write_memory(desc.a_addr, bytes(rows))
+        for name, value in task.changes.items():
+            setattr(desc, name, value)
+        return desc
+
+    def post(self, item, read_error=False, write_error=False):
+        env = self.env
+        if isinstance(item, Task):
+            desc = self.place(item)
+            read_error |= item.read_error
+            write_error |= item.write_error
+        else:
+            desc = item
+        index, phase = self.ring.take()
+        address = self.ring.entry_address(index)
+        env.write_memory(address, desc.to_bytes())
+        parsed = qm.Descriptor.from_bytes(env.memory.read(address, km.RING_ENTRY_BYTES))
+        job = qm.run_job(parsed, env.memory.read, self.win_base, self.win_limit, self.epsilon, read_error, write_error)
+        env.expect_bytes(job.writes)
+        env.beat_strobes.update(job.beats)
+        for beat in job.beats:
+            env.beat_writes[beat] = 0
+        for i in range(parsed.rows if job.problem is not None else 0):
+            env.row_reads[parsed.a_addr + BEAT * i] = 0
+
+        # space that the job must leave alone until its record
+        label = f"space of client {self.index} tag 0x{parsed.user_tag:04x}"
+        if job.status in (qm.BAD_DESC, qm.WINDOW_ERR):
+            ranges = [getattr(desc, "block", None)]
+        elif job.status == qm.READ_ERR:
+            ranges = qm.job_ranges(parsed)[1:]
+        elif parsed.opcode == 1 and not job.problem.solved:
+            ranges = [(parsed.x_addr, parsed.x_addr + BEAT)]
+        else:
+            ranges = []
+        job.forbidden = [(low, high, label) for low, high in filter(None, ranges)]
+        env.forbidden.extend(job.forbidden)
+
+        if job.status not in (qm.BAD_DESC, qm.WINDOW_ERR):
+            env.job_ranges[address] = [(low, low + BEAT) for low in job.beats]
+            if env.read_ranges is not None:
+                env.read_ranges.append((parsed.a_addr, parsed.a_addr + BEAT * parsed.rows))
+            if env.write_ranges is not None:
+                env.write_ranges.extend((low, low + BEAT) for low in job.beats)
+        job.posted = cycle_now()
+        self.pending.append((index, address, job.record_bytes(phase), job))
+        self.tail = self.ring.fetch
+        return job
+
+    def check_retired(self, index, address, record, job, seen):
+        env = self.env
+        label = f"client {self.index} entry {index} tag 0x{job.desc.user_tag:04x} {job.desc.rows}x{job.desc.cols}"
+        for entry in job.forbidden:
+            env.forbidden.remove(entry)
+        if seen != record:
+            env.error(
+                f"{label}: record {qm.describe_record(qm.decode_record(seen))}, "
+                f"expected {qm.describe_record(qm.decode_record(record))}"
+            )
+        env.cover(f"status_{qm.STATUS_NAMES.get(job.status)}")
+        problem = job.problem
+        if problem is None:
+            return
+        if job.status != qm.READ_ERR:
+            env.check_row_reads(job, label)
+        env.check_beat_writes(job, label)
+        if problem.sat:
+            env.cover("sat")
+        if problem.status == qm.RANK_DEF:
+            env.cover(f"fail_col_{problem.fail_col}")
+        check_outputs(env, job, label)
+        if self.watch is not None:
+            self.watch(job, seen)
+
+
+def check_outputs(env, job, label):
+    """Compare each returned R row and x with the model, naming the first differing element."""
+    desc = job.desc
+    problem = job.problem
+    for j in range(desc.cols):
+        elements = [int(v) for v in qm.unpack_rows(env.memory.read(desc.r_addr + BEAT * j, BEAT), 1, 16)[0][0]]
+        for k, (got, want) in enumerate(zip(elements, problem.r_out[j])):
+            if got != want:
+                env.error(f"{label}: R row {j} element {k} = {got}, expected {want}")
+                return
+    if problem.solved:
+        seen = [int(v) for v in qm.unpack_rows(env.memory.read(desc.x_addr, BEAT), 1, desc.cols)[0][0]]
+        if seen != problem.x_out:
+            env.error(f"{label}: x = {seen}, expected {problem.x_out}")
+
+
+async def start_env(dut, seed):
+    env = QrEnv(dut, seed)
+    await env.reset()
+    return env
+
+
+async def start_clients(env, count=1, ring_size=16, epsilon=0):
+    clients = [QrClient(env, c, ring_size, epsilon) for c in range(count)]
+    for client in clients:
+        await client.configure()
+    env.restrict_traffic()
+    return clients
+
+
+async def run_together(env, batches, stall_budget=STALL_BUDGET):
+    """Run one list of tasks per client at once and wait for every record."""
+    runs = [cocotb.start_soon(run_batch(env, client, tasks, stall_budget)) for client, tasks in batches]
+    for run in runs:
+        await run
+
+
+def random_problem(rng, m, n, scale=None):
+    scale = scale or 2 ** rng.uniform(1.0, 15.0)
+    a = np.clip(np.round(rng.standard_normal((m, n)) * scale), -32768, 32767).astype(np.int64)
+    b = np.clip(np.round(rng.standard_normal(m) * scale), -32768, 32767).astype(np.int64)
+    return a, b
+
+
+def records(client):
+    return [(job, qm.decode_record(seen)) for job, seen in client.results]
+
+
+def returned_r(env, job):
+    """Returned R (n by n) and z of a retired job as read from memory, in real units."""
+    desc = job.desc
+    rows = [qm.unpack_rows(env.memory.read(desc.r_addr + BEAT * j, BEAT), 1, desc.cols) for j in range(desc.cols)]
+    r = np.array([row[0][0] for row in rows], dtype=np.float64)
+    z = np.array([row[1][0] for row in rows], dtype=np.float64)
+    return r, z

@@ -1,0 +1,293 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import kc_model as km
+import kc_qr_model as qm
+from kc_env import MEM_BASE, MEM_SIZE, value_of
+from kc_qr_env import (STALL_BUDGET, QrClient, Task, random_problem, records, returned_r, run_batch, run_together,
+                       start_clients, start_env)
+
+ROW_SWEEP = (8, 9, 16, 17, 63, 64)
+RESET_LOW = ("s_apb_pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq")
+
+
+def register_map():
+    addresses = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
+    return addresses + [km.client_address(c, o) for c in range(km.NUM_CLIENTS) for o in km.CLIENT_REGISTERS.values()]
+
+
+async def compare_registers(env, label):
+    for address in register_map():
+        await env.read_reg(address, label=label)
+    env.check_irq(label)
+
+
+def expect_status(env, client, expected, label):
+    """Stimulus sanity: the model and the record agree on the status the test was built for."""
+    for job, record in records(client):
+        want = expected.get(job.desc.user_tag)
+        if want is None:
+            continue
+        status, column = want
+        env.check(
+            record["status"] == status and (status != qm.RANK_DEF or record["fail_col"] == column),
+            f"{label} tag 0x{job.desc.user_tag:04x}: {qm.describe_record(record)}, built for "
+            f"{qm.STATUS_NAMES[status]} at column {column}",
+        )
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_id_and_config(dut):
+    env = await start_env(dut, 101)
+    id_value = await env.read_reg(km.REG_ID, label="ID: ")
+    config = await env.read_reg(km.REG_CONFIG, label="CONFIG: ")
+    env.check(id_value == 0x4B510001, f"ID 0x{id_value:08x}")
+    fields = [config >> shift & 0xFF for shift in (0, 8, 16, 24)]
+    env.check(fields == [16, 9, 32, 4], f"CONFIG fields slots, lanes, tags, clients = {fields}")
+    await compare_registers(env, "reset: ")
+
+    # refused writes leave the read-only words alone
+    for address in (km.REG_ID, km.REG_CONFIG, km.REG_INSTANCE):
+        await env.write_reg(address, 0xFFFFFFFF, privileged=True)
+    for client in range(km.NUM_CLIENTS):
+        await env.client_write(client, km.EPSILON, 0xABCD0000 | (0x1111 * (client + 1)))
+        await env.client_write(client, km.WEIGHT, 3 + client, privileged=True)
+        await env.client_write(client, km.WEIGHT, 9)
+    await compare_registers(env, "after writes: ")
+    env.finish()
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def test_sizes(dut):
+    env = await start_env(dut, 111)
+    rng = env.rng
+    (client,) = await start_clients(env, 1, ring_size=24)
+    tasks = []
+    for n in range(1, qm.MAX_COLS + 1):
+        rows = sorted({max(n - 1, 1), n, *ROW_SWEEP})
+        for m in rows:
+            for opcode in (0, 1):
+                a, b = random_problem(rng, m, n)
+                junk = qm.random_junk(rng) if len(tasks) % 3 == 0 else None
+                tasks.append(Task(a, b, opcode, tag=0x1000 + 0x100 * n + 2 * m + opcode, junk=junk))
+    await run_batch(env, client, tasks, STALL_BUDGET)
+    env.check(len(client.results) == len(tasks), f"{len(client.results)} records for {len(tasks)} jobs")
+    short = [(job, record) for job, record in records(client) if job.desc.rows < job.desc.cols]
+    env.check(short and all(record["status"] == qm.RANK_DEF for _, record in short), "m < n must end RANK_DEF")
+    env.check_memory("sizes")
+    env.check_read_ids()
+    env.finish()
+
+
+def special_problems(rng):
+    """Named problems with zeros, extremes and tiny or full-scale values."""
+    problems = []
+
+    def add(name, a, b):
+        problems.append((name, np.asarray(a, dtype=np.int64), np.asarray(b, dtype=np.int64)))
+
+    a, b = random_problem(rng, 20, 6, 3000)
+    a[rng.random(a.shape) < 0.4] = 0
+    add("zero elements", a, b)
+
+    a = np.zeros((24, 5), dtype=np.int64)
+    for i in range(24):
+        a[i, rng.integers(0, 5)] = rng.integers(-32768, 32768)
+    add("sparse rows", a, rng.integers(-32768, 32768, 24))
+
+    a, b = random_problem(rng, 30, 7)
+    a[[0, 1, 5, 17, 29]] = 0
+    b[[1, 17]] = 0
+    add("all-zero rows", a, b)
+
+    a, b = random_problem(rng, 18, 8)
+    a[:, 3] = 0
+    add("zero column", a, b)
+
+    add("all zero", np.zeros((9, 4)), np.zeros(9))
+    add("zero A", np.zeros((12, 3)), rng.integers(-32768, 32768, 12))
+    add("zero b", random_problem(rng, 17, 4)[0], np.zeros(17))
+    add("most negative", np.full((64, 1), -32768), np.full(64, -32768))
+    add("most positive", np.full((64, 1), 32767), np.full(64, 32767))
+    add("extremes", np.where(rng.random((40, 8)) < 0.5, -32768, 32767), np.where(rng.random(40) < 0.5, -32768, 32767))
+    add("negative diagonal", -32768 * np.eye(8), np.full(8, 32767))
+    add("stacked diagonals", np.vstack([32767 * np.eye(8)] * 8), rng.integers(-32768, 32768, 64))
+    add("tiny", rng.integers(-9, 10, (33, 8)), rng.integers(-9, 10, 33))
+    add("tiny short", rng.integers(-9, 10, (5, 5)), rng.integers(-9, 10, 5))
+    add("full scale", np.clip(np.round(rng.standard_normal((64, 8)) * 20000), -32768, 32767),
+        np.clip(np.round(rng.standard_normal(64) * 20000), -32768, 32767))
+    add("single", [[-32768]], [32767])
+    add("single tiny", [[1]], [-1])
+    add("single zero", [[0]], [5])
+    add("tiny and large", np.diag([1, 32767, 1, 32767]), [1, -32768, -1, 32767])
+    return problems
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_special_inputs(dut):
+    env = await start_env(dut, 121)
+    rng = env.rng
+    (client,) = await start_clients(env, 1, ring_size=16)
+    tasks = []
+    names = {}
+    for index, (name, a, b) in enumerate(special_problems(rng)):
+        for opcode in (0, 1):
+            tag = 0x2000 + 2 * index + opcode
+            names[tag] = name
+            tasks.append(Task(a, b, opcode, tag))
+    await run_batch(env, client, tasks, STALL_BUDGET)
+    env.check(len(client.results) == len(tasks), f"{len(client.results)} records for {len(tasks)} jobs")
+    for job, record in records(client):
+        env.cover(f"{names[job.desc.user_tag]}_{qm.STATUS_NAMES[record['status']]}")
+    env.check_memory("special inputs")
+    env.finish()
+
+
+def deficient_at(rng, column, m, n=8):
+    """Problem of full rank but for column, which is zero or a copy of an earlier column."""
+    a, b = random_problem(rng, m, n, 8000)
+    if column == 0 or rng.random() < 0.5:
+        a[:, column] = 0
+    else:
+        a[:, column] = a[:, rng.integers(0, column)]
+    return a, b
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def test_rank_deficiency(dut):
+    env = await start_env(dut, 131)
+    rng = env.rng
+
+    # client 1 has a threshold, so copied columns fail despite rounding
+    clients = [QrClient(env, 0, 16, epsilon=0), QrClient(env, 1, 16, epsilon=4)]
+    for client in clients:
+        await client.configure()
+    env.restrict_traffic()
+
+    batches = []
+    expected = {}
+    for client in clients:
+        tasks = []
+        for column in list(range(8)) + [7]:
+            for _ in range(2):
+                a, b = random_problem(rng, int(rng.integers(9, 30)), 8)
+                tasks.append(Task(a, b, int(rng.integers(0, 2)), tag=0x3000 + 0x100 * client.index + len(tasks)))
+            for _ in range(20):
+                a, b = deficient_at(rng, column, int(rng.integers(9, 40)))
+                problem = qm.solve_problem(a, b, 1, client.epsilon)
+                if problem.status == qm.RANK_DEF and problem.fail_col == column:
+                    break
+            else:
+                raise RuntimeError(f"no problem deficient at column {column}")
+            tag = 0x3080 + 0x100 * client.index + len(tasks)
+            expected[tag] = (qm.RANK_DEF, column)
+            tasks.append(Task(a, b, int(rng.integers(0, 2)), tag))
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    for client, tasks in batches:
+        env.check(len(client.results) == len(tasks), f"client {client.index}: {len(client.results)} records")
+        expect_status(env, client, expected, "rank deficiency")
+    env.check_memory("rank deficiency")
+    env.finish()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_qr01_small_elements(dut):
+    env = await start_env(dut, 141)
+    (client,) = await start_clients(env, 1)
+    tasks = [Task([[3, 1], [4, 2]], [1, -1], opcode, tag=0x0100 + opcode) for opcode in (0, 1)]
+    await run_batch(env, client, tasks, STALL_BUDGET)
+
+    # the model is checked bit for bit already, and R must also lie within 2 LSB of the exact factor
+    exact = np.array([[5.0, 2.2], [0.0, 0.4]])
+    for job, record in records(client):
+        r, _ = returned_r(env, job)
+        unit = 2.0 ** record["r_exp"]
+        error = np.max(np.abs(np.triu(r) - exact / unit))
+        env.check(record["status"] == qm.DONE and not record["sat"], f"QR-01: {qm.describe_record(record)}")
+        env.check(error <= 2.0, f"QR-01: R {r.tolist()} at R_EXP {record['r_exp']}, {error:.2f} LSB from exact")
+        env.check(r[1][1] >= 1024, f"QR-01: R_11 returned as {r[1][1]}")
+    env.check(len(client.results) == 2, "QR-01: records missing")
+    env.check_memory("QR-01")
+    env.finish()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_qr05_column_near_limit(dut):
+    env = await start_env(dut, 151)
+    (client,) = await start_clients(env, 1)
+    column = [32767, 32767, 32767, 32767, 462]
+    norm = float(np.sqrt(sum(v * v for v in column)))
+    tasks = [
+        Task([[v] for v in column], [0] * 5, 0, tag=0x0500),
+        Task([[v] for v in column], [1000] * 5, 1, tag=0x0501),
+        Task([[v, v // 2] for v in column], [-1, 2, -3, 4, -5], 1, tag=0x0502),
+    ]
+    await run_batch(env, client, tasks, STALL_BUDGET)
+    for job, record in records(client):
+        r, _ = returned_r(env, job)
+        seen = r[0][0] * 2.0 ** record["r_exp"]
+        env.check(not record["sat"], f"QR-05 tag 0x{job.desc.user_tag:04x}: SAT set")
+        env.check(abs(seen - norm) <= 2 * 2.0 ** record["r_exp"] and r[0][0] < 32767,
+                  f"QR-05 tag 0x{job.desc.user_tag:04x}: R_00 {r[0][0]} at R_EXP {record['r_exp']}, norm {norm:.3f}")
+    env.check(len(client.results) == 3, "QR-05: records missing")
+    env.check_memory("QR-05")
+    env.finish()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_reset_in_traffic(dut):
+    env = await start_env(dut, 161)
+    rng = env.rng
+    clients = await start_clients(env, 2)
+    for client in clients:
+        for index in range(12):
+            a, b = random_problem(rng, int(rng.integers(1, 65)), int(rng.integers(1, 9)))
+            client.post(Task(a, b, index % 2, tag=0x6000 + 0x100 * client.index + index))
+        await client.ring_doorbell()
+    await clients[0].collect(STALL_BUDGET, keep=len(clients[0].pending) - 3)
+
+    # outputs of unfinished jobs and the rings may hold anything after the reset
+    free = np.ones(MEM_SIZE, dtype=bool)
+    for client in clients:
+        free[client.ring.base - MEM_BASE : client.ring.base - MEM_BASE + 32 * client.ring.size] = False
+        for _, _, _, job in client.pending:
+            for low in job.beats:
+                free[low - MEM_BASE : low - MEM_BASE + 32] = False
+    window = (MEM_BASE, MEM_BASE + MEM_SIZE)
+    await env.reset_in_traffic(lambda: env.regs.start_write(km.client_address(2, km.WIN_LIMIT), window[1], privileged=True))
+    env.forbidden = []
+
+    # nothing may accept a transfer until the synchronizer releases
+    for edge in (1, 2):
+        await RisingEdge(dut.clk)
+        high = [name for name in RESET_LOW if value_of(getattr(dut, name)) != 0]
+        env.check(not high, f"{high} high on edge {edge} after rst_ni rose")
+    error, _ = await env.regs.finish()
+    env.check(not error, "APB write in the first cycle after reset refused")
+    env.model.write(km.client_address(2, km.WIN_LIMIT), window[1], privileged=True)
+    await ClockCycles(dut.clk, 2)
+    await compare_registers(env, "after reset: ")
+
+    seen = np.frombuffer(bytes(env.memory.data), dtype=np.uint8)
+    expected = np.frombuffer(bytes(env.expected), dtype=np.uint8)
+    changed = np.nonzero((seen != expected) & free)[0]
+    env.check(len(changed) == 0, f"reset: {len(changed)} bytes changed outside unfinished outputs, "
+              f"first at {[hex(MEM_BASE + int(o)) for o in changed[:4]]}")
+    env.accept_memory()
+    env.job_ranges.clear()
+
+    # a clean batch on fresh rings
+    clients = await start_clients(env, 2)
+    batches = []
+    for client in clients:
+        tasks = []
+        for index in range(10):
+            a, b = random_problem(rng, int(rng.integers(1, 65)), int(rng.integers(1, 9)))
+            tasks.append(Task(a, b, index % 2, tag=0x6800 + 0x100 * client.index + index))
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    env.check(all(len(c.results) == 10 for c in clients), "records missing after reset")
+    env.check_memory("after reset")
+    env.finish()

@@ -1,0 +1,297 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import kc_qr_model as qm
+from kc_env import BEAT, cycle_now
+from kc_measure import figure
+from kc_qr_env import (STALL_BUDGET, Task, random_problem, records, run_batch, run_together, start_clients,
+                       start_env, window_of)
+
+SLVERR = 2
+DECERR = 3
+LOADED_LATENCY_TARGET = 1.5
+
+
+def good_tasks(rng, count, tag, rows=(1, 65), cols=(1, 9)):
+    tasks = []
+    for index in range(count):
+        a, b = random_problem(rng, int(rng.integers(*rows)), int(rng.integers(*cols)))
+        tasks.append(Task(a, b, int(rng.integers(0, 2)), tag + index))
+    return tasks
+
+
+def check_statuses(env, clients, expected, label):
+    """Each tagged job ends with the status the stimulus was built for, as the model also says."""
+    seen = {}
+    for client in clients:
+        for job, record in records(client):
+            seen[job.desc.user_tag] = (job.status, record)
+    for tag, status in expected.items():
+        if tag not in seen:
+            env.error(f"{label}: tag 0x{tag:04x} has no record")
+            continue
+        model, record = seen[tag]
+        env.check(model == status, f"{label}: tag 0x{tag:04x} built for {qm.STATUS_NAMES[status]}, model says "
+                  f"{qm.STATUS_NAMES[model]}")
+        env.check(record["status"] == status, f"{label}: tag 0x{tag:04x} {qm.describe_record(record)}")
+
+
+async def timed_job(env, client, task):
+    """Cycles from the doorbell to the record's write response, or None."""
+    job = client.post(task)
+    address = client.ring.entry_address((client.ring.fetch - 1) % client.ring.size)
+    rung = cycle_now()
+    await client.ring_doorbell()
+    await client.collect(STALL_BUDGET)
+    awid = 1 + client.index
+    done = [event[0] for event in env.monitor.trace
+            if event[0] >= rung and event[1] == "b" and event[2] == awid and event[3] == address]
+    env.check(done, f"tag 0x{task.tag:04x}: no record response seen")
+    return (done[0] - rung if done else None), job
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr02_idle_client(dut):
+    env = await start_env(dut, 201)
+    rng = env.rng
+    clients = await start_clients(env, 4, ring_size=16)
+    env.monitor.trace = []
+
+    a, b = random_problem(rng, 32, 8)
+    alone, _ = await timed_job(env, clients[3], Task(a, b, 1, tag=0x0200))
+
+    # three clients keep every slot busy with 32 x 8 problems
+    loads = []
+    for client in clients[:3]:
+        tasks = [Task(*random_problem(rng, 32, 8), 1, 0x1000 * (client.index + 1) + i) for i in range(40)]
+        loads.append(cocotb.start_soon(run_batch(env, client, tasks, STALL_BUDGET)))
+    while min(len(c.results) for c in clients[:3]) < 4:
+        await ClockCycles(dut.clk, 100)
+
+    a, b = random_problem(rng, 32, 8)
+    loaded, job = await timed_job(env, clients[3], Task(a, b, 1, tag=0x0201))
+    busy = [len(c.pending) for c in clients[:3]]
+    env.check(min(busy) > 0, f"QR-02: the load ended before the idle client's job, pending {busy}")
+    for load in loads:
+        await load
+
+    env.check(alone is not None and loaded is not None, "QR-02: a latency is missing")
+    if alone and loaded:
+        figure("QR-02 idle client latency alone", alone, unit="cycles")
+        figure("QR-02 idle client latency under load", loaded, unit="cycles")
+        figure("QR-02 loaded to alone ratio", round(loaded / alone, 2), LOADED_LATENCY_TARGET)
+    env.check(len(clients[3].results) == 2, "QR-02: idle client records missing")
+    env.check_memory("QR-02")
+    env.check_read_ids()
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr03_slot_rebind(dut):
+    env = await start_env(dut, 301)
+    rng = env.rng
+    clients = await start_clients(env, 2, ring_size=24)
+    big = [Task(*random_problem(rng, 32, 8), int(rng.integers(0, 2)), 0x3000 + i) for i in range(36)]
+
+    # short problems whose R rows 3 to 7 stay empty, and problems with a zero column
+    small = []
+    expected = {}
+    for index in range(48):
+        tag = 0x3800 + index
+        if index % 3 == 2:
+            column = int(rng.integers(0, 8))
+            a, b = random_problem(rng, int(rng.integers(9, 33)), 8)
+            a[:, column] = 0
+            problem = qm.solve_problem(a, b)
+            if problem.status == qm.RANK_DEF:
+                expected[tag] = qm.RANK_DEF
+        else:
+            a, b = random_problem(rng, 3, 8)
+            expected[tag] = qm.RANK_DEF
+        small.append(Task(a, b, index % 2, tag))
+    await run_together(env, [(clients[0], big), (clients[1], small)])
+
+    check_statuses(env, clients, expected, "QR-03")
+    for job, record in records(clients[1]):
+        if job.desc.rows == 3:
+            env.check(all(v == 0 for row in job.problem.r_out[3:] for v in row), "QR-03: model returned non-zero rows")
+    env.check(len(clients[0].results) == 36 and len(clients[1].results) == 48, "QR-03: records missing")
+    env.check_memory("QR-03")
+    env.finish()
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def test_qr04_full_load_zero_rows(dut):
+    env = await start_env(dut, 401)
+    rng = env.rng
+    clients = await start_clients(env, 4, ring_size=16)
+
+    # read latency varies by address, in 1 KiB pieces of every window
+    for client in clients:
+        low, high = window_of(client.index)
+        for start in range(low, high, 0x400):
+            env.memory.delay_reads(start, start + 0x400, int(rng.integers(0, 400)))
+    env.memory.b_jitter = 60
+
+    batches = []
+    for client in clients:
+        tasks = []
+        for index in range(24):
+            m, n = int(rng.integers(1, 65)), int(rng.integers(1, 9))
+            a, b = random_problem(rng, m, n)
+            shape = index % 4
+            if shape == 0:
+                a[rng.random(m) < 0.5] = 0
+            elif shape == 1:
+                a[: m // 2] = 0
+                b[: m // 4] = 0
+            elif shape == 2:
+                a[:] = 0
+            tasks.append(Task(a, b, int(rng.integers(0, 2)), 0x4000 + 0x100 * client.index + index))
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    env.memory.clear_rules()
+    env.check(all(len(c.results) == 24 for c in clients), "QR-04: records missing")
+    env.check_memory("QR-04")
+    env.check_read_ids()
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_read_errors(dut):
+    env = await start_env(dut, 501)
+    rng = env.rng
+    clients = await start_clients(env, 3, ring_size=24)
+
+    # (rows, cols, failing row, earlier reads of it that pass, response)
+    cases = [
+        (40, 6, 25, 1, SLVERR),
+        (64, 8, 63, 1, DECERR),
+        (17, 3, 16, 1, SLVERR),
+        (33, 8, 20, 1, SLVERR),
+        (10, 4, 4, 0, SLVERR),
+        (16, 8, 15, 0, DECERR),
+        (30, 5, 2, 0, DECERR),
+        (30, 5, 20, 0, SLVERR),
+        (1, 1, 0, 0, SLVERR),
+    ]
+    tasks = []
+    expected = {}
+    rules = []
+    for index, (m, n, row, skip, response) in enumerate(cases):
+        tasks += good_tasks(rng, 1, 0x5000 + 0x10 * index, rows=(17, 49))
+        a, b = random_problem(rng, m, n)
+        task = Task(a, b, index % 2, 0x5008 + 0x10 * index, read_error=True)
+        base = clients[0].pin(task)
+        clients[0].pin(tasks[-1])
+        rules.append(env.memory.fail_reads(base + BEAT * row, base + BEAT * (row + 1), response, False, 1, skip))
+        expected[task.tag] = qm.READ_ERR
+        tasks.append(task)
+    others = [(client, good_tasks(rng, 16, 0x5800 + 0x100 * client.index, rows=(9, 65))) for client in clients[1:]]
+    await run_together(env, [(clients[0], tasks)] + others)
+
+    check_statuses(env, clients, expected, "read errors")
+    missed = [hex(rule["start"]) for rule in rules if not rule["hits"]]
+    env.check(not missed, f"read errors: rows {missed} were never read as often as planned")
+    env.memory.clear_rules()
+    env.check(all(len(c.results) == 16 for c in clients[1:]), "read errors: other clients' records missing")
+    env.check_memory("read errors")
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_write_errors(dut):
+    env = await start_env(dut, 601)
+    rng = env.rng
+    clients = await start_clients(env, 2, ring_size=24)
+
+    # (rows, cols, opcode, beat that fails: R row or "x", response)
+    cases = [(20, 5, 0, 0, SLVERR), (40, 8, 1, 7, DECERR), (9, 3, 1, "x", SLVERR), (64, 1, 1, "x", DECERR),
+             (3, 6, 0, 4, SLVERR), (2, 5, 1, 1, SLVERR)]
+    tasks = []
+    expected = {}
+    for index, (m, n, opcode, beat, response) in enumerate(cases):
+        tasks += good_tasks(rng, 2, 0x6000 + 0x10 * index)
+        a, b = random_problem(rng, m, n)
+        task = Task(a, b, opcode, 0x6008 + 0x10 * index, write_error=True)
+        base = clients[0].pin(task)
+        for other in tasks[-2:]:
+            clients[0].pin(other)
+        address = base + BEAT * (m + n) if beat == "x" else base + BEAT * (m + beat)
+        env.memory.fail_writes(address, address + BEAT, response, awid=0, count=1)
+        expected[task.tag] = qm.WRITE_ERR
+        tasks.append(task)
+    other = good_tasks(rng, 16, 0x6800)
+    await run_together(env, [(clients[0], tasks), (clients[1], other)])
+
+    check_statuses(env, clients, expected, "write errors")
+    env.memory.clear_rules()
+    env.check(len(clients[1].results) == 16, "write errors: other client's records missing")
+    env.check_memory("write errors")
+    env.finish()
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def test_bad_descriptors(dut):
+    env = await start_env(dut, 701)
+    rng = env.rng
+    clients = await start_clients(env, 2, ring_size=32)
+    base, limit = window_of(0)
+    elsewhere = window_of(2)[0] + 0x8000
+
+    def task(tag, m=6, n=4, opcode=1, **changes):
+        return Task(*random_problem(rng, m, n), opcode, tag, changes=changes, junk=qm.random_junk(rng))
+
+    bad = [
+        task(0x7001, opcode=2),
+        task(0x7002, opcode=15),
+        task(0x7003, rows=0),
+        task(0x7004, m=64, rows=65),
+        task(0x7005, rows=127),
+        task(0x7006, cols=0),
+        task(0x7007, n=8, cols=9),
+        task(0x7008, cols=15),
+        task(0x7009, a_addr=base + 0x1002),
+        task(0x700A, a_addr=base + 0x1010),
+        task(0x700B, r_addr=base + 0x1004),
+        task(0x700C, x_addr=base + 0x1008),
+        task(0x700D, opcode=0, rows=65, a_addr=base + 0x1001),
+    ]
+    windows = [
+        task(0x7011, m=4, a_addr=base - BEAT * 4),
+        task(0x7012, m=4, a_addr=base - BEAT),
+        task(0x7013, m=8, a_addr=limit - BEAT * 7),
+        task(0x7014, n=5, r_addr=limit - BEAT * 4),
+        task(0x7015, x_addr=limit),
+        task(0x7016, m=64, a_addr=0xFFFF_FFE0),
+        task(0x7017, r_addr=0xFFFF_FFE0),
+        task(0x7018, x_addr=0xFFFF_FFE0),
+        task(0x7019, a_addr=elsewhere),
+        task(0x701A, r_addr=elsewhere),
+        task(0x701B, opcode=0, x_addr=0x1F, a_addr=elsewhere),
+    ]
+
+    # ignored fields, and ranges that end exactly at the limit
+    good = [
+        task(0x7021, opcode=0, x_addr=0xFFFF_FFE3),
+        task(0x7022, opcode=0, x_addr=elsewhere),
+        task(0x7023, m=5, n=3, opcode=1),
+    ]
+    edge = Task(*random_problem(rng, 7, 4), 1, 0x7024, address=limit - BEAT * (7 + 4 + 1))
+    expected = {t.tag: qm.BAD_DESC for t in bad}
+    expected.update({t.tag: qm.WINDOW_ERR for t in windows})
+    for t in good + [edge]:
+        expected[t.tag] = qm.solve_problem(t.a, t.b, t.opcode).status
+
+    # one good problem between every pair of bad ones
+    tasks = []
+    for index, t in enumerate(bad + windows + good):
+        tasks += [t, task(0x7100 + index, m=int(rng.integers(1, 40)), n=int(rng.integers(1, 9)),
+                          opcode=int(rng.integers(0, 2)))]
+    tasks.append(edge)
+    await run_together(env, [(clients[0], tasks), (clients[1], good_tasks(rng, 12, 0x7800))])
+
+    check_statuses(env, clients, expected, "bad descriptors")
+    env.check(len(clients[0].results) == len(tasks), "bad descriptors: records missing")
+    env.check_memory("bad descriptors")
+    env.finish()
