@@ -265,6 +265,18 @@ async def start_clients(env, count=1, ring_size=16, epsilon=0):
     return clients
 
 
+async def setup(dut, seed, count=1, ring_size=16):
+    """Environment after reset with count clients enabled, client c on window c."""
+    env = await start_env(dut, seed)
+    return env, env.rng, await start_clients(env, count, ring_size)
+
+
+def conclude(env, label):
+    env.check_memory(label)
+    env.check_read_ids()
+    env.finish()
+
+
 async def run_together(env, batches, stall_budget=STALL_BUDGET):
     """Run one list of tasks per client at once and wait for every record."""
     runs = [cocotb.start_soon(run_batch(env, client, tasks, stall_budget)) for client, tasks in batches]

@@ -5,8 +5,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import kc_model as km
 import kc_qr_model as qm
 from kc_env import MEM_BASE, MEM_SIZE, value_of
-from kc_qr_env import (STALL_BUDGET, QrClient, Task, random_problem, records, returned_r, run_batch, run_together,
-                       start_clients, start_env)
+from kc_qr_env import (STALL_BUDGET, QrClient, Task, conclude, random_problem, records, returned_r, run_batch,
+                       run_together, setup, start_clients, start_env)
 
 ROW_SWEEP = (8, 9, 16, 17, 63, 64)
 RESET_LOW = ("s_apb_pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq")
@@ -60,9 +60,7 @@ async def test_id_and_config(dut):
 
 @cocotb.test(timeout_time=6000, timeout_unit="us")
 async def test_sizes(dut):
-    env = await start_env(dut, 111)
-    rng = env.rng
-    (client,) = await start_clients(env, 1, ring_size=24)
+    env, rng, (client,) = await setup(dut, 111, 1, 24)
     tasks = []
     for n in range(1, qm.MAX_COLS + 1):
         rows = sorted({max(n - 1, 1), n, *ROW_SWEEP})
@@ -75,9 +73,7 @@ async def test_sizes(dut):
     env.check(len(client.results) == len(tasks), f"{len(client.results)} records for {len(tasks)} jobs")
     short = [(job, record) for job, record in records(client) if job.desc.rows < job.desc.cols]
     env.check(short and all(record["status"] == qm.RANK_DEF for _, record in short), "m < n must end RANK_DEF")
-    env.check_memory("sizes")
-    env.check_read_ids()
-    env.finish()
+    conclude(env, "sizes")
 
 
 def special_problems(rng):
@@ -126,9 +122,7 @@ def special_problems(rng):
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_special_inputs(dut):
-    env = await start_env(dut, 121)
-    rng = env.rng
-    (client,) = await start_clients(env, 1, ring_size=16)
+    env, rng, (client,) = await setup(dut, 121, 1, 16)
     tasks = []
     names = {}
     for index, (name, a, b) in enumerate(special_problems(rng)):
@@ -140,8 +134,7 @@ async def test_special_inputs(dut):
     env.check(len(client.results) == len(tasks), f"{len(client.results)} records for {len(tasks)} jobs")
     for job, record in records(client):
         env.cover(f"{names[job.desc.user_tag]}_{qm.STATUS_NAMES[record['status']]}")
-    env.check_memory("special inputs")
-    env.finish()
+    conclude(env, "special inputs")
 
 
 def deficient_at(rng, column, m, n=8):
@@ -188,14 +181,12 @@ async def test_rank_deficiency(dut):
     for client, tasks in batches:
         env.check(len(client.results) == len(tasks), f"client {client.index}: {len(client.results)} records")
         expect_status(env, client, expected, "rank deficiency")
-    env.check_memory("rank deficiency")
-    env.finish()
+    conclude(env, "rank deficiency")
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_qr01_small_elements(dut):
-    env = await start_env(dut, 141)
-    (client,) = await start_clients(env, 1)
+    env, _, (client,) = await setup(dut, 141)
     tasks = [Task([[3, 1], [4, 2]], [1, -1], opcode, tag=0x0100 + opcode) for opcode in (0, 1)]
     await run_batch(env, client, tasks, STALL_BUDGET)
 
@@ -209,14 +200,12 @@ async def test_qr01_small_elements(dut):
         env.check(error <= 2.0, f"QR-01: R {r.tolist()} at R_EXP {record['r_exp']}, {error:.2f} LSB from exact")
         env.check(r[1][1] >= 1024, f"QR-01: R_11 returned as {r[1][1]}")
     env.check(len(client.results) == 2, "QR-01: records missing")
-    env.check_memory("QR-01")
-    env.finish()
+    conclude(env, "QR-01")
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_qr05_column_near_limit(dut):
-    env = await start_env(dut, 151)
-    (client,) = await start_clients(env, 1)
+    env, _, (client,) = await setup(dut, 151)
     column = [32767, 32767, 32767, 32767, 462]
     norm = float(np.sqrt(sum(v * v for v in column)))
     tasks = [
@@ -232,15 +221,12 @@ async def test_qr05_column_near_limit(dut):
         env.check(abs(seen - norm) <= 2 * 2.0 ** record["r_exp"] and r[0][0] < 32767,
                   f"QR-05 tag 0x{job.desc.user_tag:04x}: R_00 {r[0][0]} at R_EXP {record['r_exp']}, norm {norm:.3f}")
     env.check(len(client.results) == 3, "QR-05: records missing")
-    env.check_memory("QR-05")
-    env.finish()
+    conclude(env, "QR-05")
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_reset_in_traffic(dut):
-    env = await start_env(dut, 161)
-    rng = env.rng
-    clients = await start_clients(env, 2)
+    env, rng, clients = await setup(dut, 161, 2)
     for client in clients:
         for index in range(12):
             a, b = random_problem(rng, int(rng.integers(1, 65)), int(rng.integers(1, 9)))
@@ -289,5 +275,4 @@ async def test_reset_in_traffic(dut):
         batches.append((client, tasks))
     await run_together(env, batches)
     env.check(all(len(c.results) == 10 for c in clients), "records missing after reset")
-    env.check_memory("after reset")
-    env.finish()
+    conclude(env, "after reset")

@@ -4,8 +4,7 @@ from cocotb.triggers import ClockCycles
 import kc_qr_model as qm
 from kc_env import BEAT, cycle_now
 from kc_measure import figure
-from kc_qr_env import (STALL_BUDGET, Task, random_problem, records, run_batch, run_together, start_clients,
-                       start_env, window_of)
+from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, records, run_batch, run_together, setup, window_of
 
 SLVERR = 2
 DECERR = 3
@@ -52,9 +51,7 @@ async def timed_job(env, client, task):
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_qr02_idle_client(dut):
-    env = await start_env(dut, 201)
-    rng = env.rng
-    clients = await start_clients(env, 4, ring_size=16)
+    env, rng, clients = await setup(dut, 201, 4, 16)
     env.monitor.trace = []
 
     a, b = random_problem(rng, 32, 8)
@@ -81,16 +78,12 @@ async def test_qr02_idle_client(dut):
         figure("QR-02 idle client latency under load", loaded, unit="cycles")
         figure("QR-02 loaded to alone ratio", round(loaded / alone, 2), LOADED_LATENCY_TARGET)
     env.check(len(clients[3].results) == 2, "QR-02: idle client records missing")
-    env.check_memory("QR-02")
-    env.check_read_ids()
-    env.finish()
+    conclude(env, "QR-02")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_qr03_slot_rebind(dut):
-    env = await start_env(dut, 301)
-    rng = env.rng
-    clients = await start_clients(env, 2, ring_size=24)
+    env, rng, clients = await setup(dut, 301, 2, 24)
     big = [Task(*random_problem(rng, 32, 8), int(rng.integers(0, 2)), 0x3000 + i) for i in range(36)]
 
     # short problems whose R rows 3 to 7 stay empty, and problems with a zero column
@@ -116,15 +109,12 @@ async def test_qr03_slot_rebind(dut):
         if job.desc.rows == 3:
             env.check(all(v == 0 for row in job.problem.r_out[3:] for v in row), "QR-03: model returned non-zero rows")
     env.check(len(clients[0].results) == 36 and len(clients[1].results) == 48, "QR-03: records missing")
-    env.check_memory("QR-03")
-    env.finish()
+    conclude(env, "QR-03")
 
 
 @cocotb.test(timeout_time=30000, timeout_unit="us")
 async def test_qr04_full_load_zero_rows(dut):
-    env = await start_env(dut, 401)
-    rng = env.rng
-    clients = await start_clients(env, 4, ring_size=16)
+    env, rng, clients = await setup(dut, 401, 4, 16)
 
     # read latency varies by address, in 1 KiB pieces of every window
     for client in clients:
@@ -152,16 +142,12 @@ async def test_qr04_full_load_zero_rows(dut):
     await run_together(env, batches)
     env.memory.clear_rules()
     env.check(all(len(c.results) == 24 for c in clients), "QR-04: records missing")
-    env.check_memory("QR-04")
-    env.check_read_ids()
-    env.finish()
+    conclude(env, "QR-04")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_read_errors(dut):
-    env = await start_env(dut, 501)
-    rng = env.rng
-    clients = await start_clients(env, 3, ring_size=24)
+    env, rng, clients = await setup(dut, 501, 3, 24)
 
     # (rows, cols, failing row, earlier reads of it that pass, response)
     cases = [
@@ -195,15 +181,12 @@ async def test_read_errors(dut):
     env.check(not missed, f"read errors: rows {missed} were never read as often as planned")
     env.memory.clear_rules()
     env.check(all(len(c.results) == 16 for c in clients[1:]), "read errors: other clients' records missing")
-    env.check_memory("read errors")
-    env.finish()
+    conclude(env, "read errors")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_write_errors(dut):
-    env = await start_env(dut, 601)
-    rng = env.rng
-    clients = await start_clients(env, 2, ring_size=24)
+    env, rng, clients = await setup(dut, 601, 2, 24)
 
     # (rows, cols, opcode, beat that fails: R row or "x", response)
     cases = [(20, 5, 0, 0, SLVERR), (40, 8, 1, 7, DECERR), (9, 3, 1, "x", SLVERR), (64, 1, 1, "x", DECERR),
@@ -227,15 +210,12 @@ async def test_write_errors(dut):
     check_statuses(env, clients, expected, "write errors")
     env.memory.clear_rules()
     env.check(len(clients[1].results) == 16, "write errors: other client's records missing")
-    env.check_memory("write errors")
-    env.finish()
+    conclude(env, "write errors")
 
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
 async def test_bad_descriptors(dut):
-    env = await start_env(dut, 701)
-    rng = env.rng
-    clients = await start_clients(env, 2, ring_size=32)
+    env, rng, clients = await setup(dut, 701, 2, 32)
     base, limit = window_of(0)
     elsewhere = window_of(2)[0] + 0x8000
 
@@ -293,5 +273,4 @@ async def test_bad_descriptors(dut):
 
     check_statuses(env, clients, expected, "bad descriptors")
     env.check(len(clients[0].results) == len(tasks), "bad descriptors: records missing")
-    env.check_memory("bad descriptors")
-    env.finish()
+    conclude(env, "bad descriptors")
