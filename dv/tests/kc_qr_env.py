@@ -5,7 +5,7 @@ import numpy as np
 
 import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, MEM_BASE, MEM_SIZE, Client, Env, client_of_id, cycle_now, run_batch
+from kc_env import BEAT, MEM_BASE, MEM_SIZE, Client, Env, client_of_id, run_batch
 
 WINDOW_BYTES = MEM_SIZE // km.NUM_CLIENTS
 RING_BYTES = 0x400
@@ -126,7 +126,7 @@ class QrClient(Client):
         start = self.next_free
         self.next_free += size
         for _, _, _, job in self.pending:
-            for low, high in qm.job_ranges(job.desc):
+            for low, high in [job.block] if job.block else qm.job_ranges(job.desc):
                 if start < high and low < start + size:
                     raise RuntimeError(f"client {self.index}: arena overran pending tag 0x{job.desc.user_tag:04x}")
         return start
@@ -178,6 +178,7 @@ class QrClient(Client):
         env.write_memory(address, desc.to_bytes())
         parsed = qm.Descriptor.from_bytes(env.memory.read(address, km.RING_ENTRY_BYTES))
         job = qm.run_job(parsed, env.memory.read, self.win_base, self.win_limit, self.epsilon, read_error, write_error)
+        job.block = getattr(desc, "block", None)
         env.expect_bytes(job.writes)
         env.beat_strobes.update(job.beats)
         for beat in job.beats:
@@ -188,7 +189,7 @@ class QrClient(Client):
         # space that the job must leave alone until its record
         label = f"space of client {self.index} tag 0x{parsed.user_tag:04x}"
         if job.status in (qm.BAD_DESC, qm.WINDOW_ERR):
-            ranges = [getattr(desc, "block", None)]
+            ranges = [job.block]
         elif job.status == qm.READ_ERR:
             ranges = qm.job_ranges(parsed)[1:]
         elif parsed.opcode == 1 and not job.problem.solved:
@@ -204,7 +205,6 @@ class QrClient(Client):
                 env.read_ranges.append((parsed.a_addr, parsed.a_addr + BEAT * parsed.rows))
             if env.write_ranges is not None:
                 env.write_ranges.extend((low, low + BEAT) for low in job.beats)
-        job.posted = cycle_now()
         self.pending.append((index, address, job.record_bytes(phase), job))
         self.tail = self.ring.fetch
         return job
