@@ -218,6 +218,7 @@ async def test_bad_descriptors(dut):
     env, rng, clients = await setup(dut, 701, 2, 32)
     base, limit = window_of(0)
     elsewhere = window_of(2)[0] + 0x8000
+    clients[0].arena_end = limit - 0x400
 
     def task(tag, m=6, n=4, opcode=1, **changes):
         return Task(*random_problem(rng, m, n), opcode, tag, changes=changes, junk=qm.random_junk(rng))
