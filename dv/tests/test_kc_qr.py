@@ -38,7 +38,7 @@ def expect_status(env, client, expected, label):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def test_id_and_config(dut):
+async def test_qr_id_and_config(dut):
     env = await start_env(dut, 101)
     id_value = await env.read_reg(km.REG_ID, label="ID: ")
     config = await env.read_reg(km.REG_CONFIG, label="CONFIG: ")
@@ -59,7 +59,7 @@ async def test_id_and_config(dut):
 
 
 @cocotb.test(timeout_time=6000, timeout_unit="us")
-async def test_sizes(dut):
+async def test_qr_sizes(dut):
     env, rng, (client,) = await setup(dut, 111, 1, 24)
     tasks = []
     for n in range(1, qm.MAX_COLS + 1):
@@ -121,7 +121,7 @@ def special_problems(rng):
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
-async def test_special_inputs(dut):
+async def test_qr_special_inputs(dut):
     env, rng, (client,) = await setup(dut, 121, 1, 16)
     tasks = []
     names = {}
@@ -148,7 +148,7 @@ def deficient_at(rng, column, m, n=8):
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
-async def test_rank_deficiency(dut):
+async def test_qr_rank_deficiency(dut):
     env = await start_env(dut, 131)
     rng = env.rng
 
@@ -225,7 +225,7 @@ async def test_qr05_column_near_limit(dut):
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
-async def test_reset_in_traffic(dut):
+async def test_qr_reset_in_traffic(dut):
     env, rng, clients = await setup(dut, 161, 2)
     for client in clients:
         for index in range(12):

@@ -146,7 +146,7 @@ async def test_qr04_full_load_zero_rows(dut):
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
-async def test_read_errors(dut):
+async def test_qr_read_errors(dut):
     env, rng, clients = await setup(dut, 501, 3, 24)
 
     # (rows, cols, failing row, earlier reads of it that pass, response)
@@ -185,7 +185,7 @@ async def test_read_errors(dut):
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
-async def test_write_errors(dut):
+async def test_qr_write_errors(dut):
     env, rng, clients = await setup(dut, 601, 2, 24)
 
     # (rows, cols, opcode, beat that fails: R row or "x", response)
@@ -214,7 +214,7 @@ async def test_write_errors(dut):
 
 
 @cocotb.test(timeout_time=10000, timeout_unit="us")
-async def test_bad_descriptors(dut):
+async def test_qr_bad_descriptors(dut):
     env, rng, clients = await setup(dut, 701, 2, 32)
     base, limit = window_of(0)
     elsewhere = window_of(2)[0] + 0x8000
