@@ -79,6 +79,6 @@ module kc_qr_desc
   `KC_ASSERT(qr_desc_good_shape_a,
              !check_o.bad |-> rows inside {[1 : QrMaxRows]} && cols inside {[1 : QrMaxCols]})
   `KC_ASSERT(qr_desc_rows_fit_a,
-             check_o.range[RowsRange].bytes <= RangeBytesW'(QrMaxRows * DescBytes) || check_o.bad)
+             !check_o.bad |-> check_o.range[RowsRange].bytes <= RangeBytesW'(QrMaxRows * DescBytes))
 
 endmodule
