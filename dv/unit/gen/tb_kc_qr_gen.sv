@@ -11,12 +11,14 @@ module tb_kc_qr_gen;
   localparam longint RootMax = (64'sd1 <<< (QrElemW - 1)) - 1;
   localparam real CsScale = 4194304.0;
 
-  // c and s are (p * y) >> (8 + h) rounded, so each is off by at most half an LSB from rounding
-  // plus the relative error of y times 2^22; y is floor(.) of a converged newton step and at
-  // least 2^22, so that relative error is below 1.01 / 2^22
-  localparam real CsBound = 1.51;
+  // y is truncated from a converged Newton step, which leaves less than one LSB plus about 2^-10
+  // LSB of residual error. c and s are p * y and q * y rounded at 2^22, so each is within half an
+  // LSB of that rounding plus 2^22 times the relative error of y, which is below 1.01 / 2^22
+  // because y is at least 2^22.
   localparam real YBound = 1.01;
-  // RN is SQ rounded to an integer; SQ comes from a 16-bit mantissa that is itself rounded
+  localparam real CsBound = 1.51;
+  // RN rounds SQ to an integer, and SQ comes from a 16-bit mantissa that is itself rounded, so RN
+  // is within half an LSB plus 2^-15 of sqrt(RS) relative.
   localparam real RootRelBound = 1.0 / 32768.0;
 
   typedef struct {
