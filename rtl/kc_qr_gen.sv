@@ -178,7 +178,7 @@ module kc_qr_gen
     end
   end
 
-  // operands: q is zero for a reciprocal, and the root takes the residual sum alone
+  // q is zero for a reciprocal, and the root takes the residual sum alone
   assign p = (op_q[SquareStage] == QrRoot) ? '0 : diag_i;
   assign q = (op_q[SquareStage] == QrRotate) ? ctx_elem_i : '0;
   assign p_parts = square_parts(p);
@@ -309,7 +309,7 @@ module kc_qr_gen
     end
   end
 
-  // c and s: products on the two halves of p and q, with the rounding half in the low one
+  // c and s from products on the two halves of p and q, with the rounding half in the low one
   assign cs_round_at = CsAmountW'(half_exp_q[CsPartStage] + HalfExpW'(CsRoundBase));
 
   always_ff @(posedge clk_i) begin

@@ -109,7 +109,7 @@ module kc_qr_rot
     return {slot, ctx};
   endfunction
 
-  // issue pipeline; only the ops that touch the array enter it
+  // pipeline of the issued ops that touch the array
   assign issue_rot_op = issue_valid_i &&
       (issue_i.op inside {QrMove, QrZeroRow, QrLoad, QrRotate, QrWbRow});
 
@@ -259,7 +259,7 @@ module kc_qr_rot
     endcase
   end
 
-  // residual terms: b^2 << 2 shift of a zero row, or v_8^2 of a finished row
+  // residual term, b^2 << 2 shift of a zero row or v_8^2 of a finished row
   assign land_b = land_data_i[QrBElemOut*OutW+:OutW];
 
   always_ff @(posedge clk_i) begin

@@ -108,8 +108,8 @@ module tb_kc_qr_rot;
     else counts[name] = 1;
   endfunction
 
-  // reference of every op, computed at issue; the harness never issues an op on a context or
-  // r row whose write is still in flight, so the state at issue is the state the op sees
+  // reference of every op, computed at issue. The harness never issues an op on a context or r
+  // row whose write is still in flight, so the state at issue is the state the op sees.
   function automatic op_t model_op(kc_qr_issue_t issue);
     op_t op;
     longint v[QrElems];
