@@ -23,7 +23,7 @@ include tools/tools.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
 	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency \
-	test-qr-units test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq
+	test-qr-units test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq test-qr-rot
 
 all: lint test elab
 
@@ -78,9 +78,9 @@ test-arb: venv
 	$(VENV_PY) dv/check_results.py $(BUILD)/arb/results.xml
 
 # unit testbenches of the qr engine
-test-qr-units: test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq
+test-qr-units: test-qr-gen test-qr-rot test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq
 
-test-qr-gen test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq: test-qr-%:
+test-qr-gen test-qr-rot test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq: test-qr-%:
 	$(call sim_sv,$(BUILD)/qr_$*,$(CURDIR)/dv/unit/$*/tb_kc_qr_$*.f,tb_kc_qr_$*,1)
 
 # top-level cocotb module $(1) in build folder $(2)

@@ -11,6 +11,3 @@ lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
 // the dma units still pass 11-bit byte counts to in_window, which zero-extends them
 lint_off -rule WIDTHEXPAND -file "*kc_dma_rd.sv" -match "*in_window*"
 lint_off -rule WIDTHEXPAND -file "*kc_dma_wr.sv" -match "*in_window*"
-
-// the QR package also carries limits and offsets that only some units and the testbenches use
-lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
