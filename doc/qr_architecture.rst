@@ -131,12 +131,13 @@ any cycle after W.
      - Issued when
      - Effect
    * - ``QrMove``
-     - the next landed row has A elements that are not all zero and a context
-       is free
+     - the slot's shift is known, the next landed row has A elements that are
+       not all zero and a context is free
      - landing read at I+20, context written at I+22 with ``a << sh``,
        elements n to 7 zeroed
    * - ``QrZeroRow``
-     - the next landed row has A elements that are all zero
+     - the slot's shift is known and the next landed row has A elements that
+       are all zero
      - landing read at I+20, ``(b << sh)^2`` added to the residual sum at I+23
    * - ``QrLoad``
      - a context's next nonzero element is j and R row j is empty
@@ -157,18 +158,31 @@ any cycle after W.
      - after the reciprocals and the root are written
      - output shift, ``FX`` and the returned residual at I+22
    * - ``QrBack``
-     - ``OPCODE`` 1, full rank, i = n-1 down to 0, each after the last
+     - ``OPCODE`` 1, full rank, after the exponent result, i = n-1 down to 0,
+       each after the last
      - R row read at I+18, ``X_i`` written at I+30
    * - ``QrWbRow``
-     - after ``QrExp``, once per row, with a write credit
-     - R row read at I+18, formatted beat to the DMA at I+21
+     - after the exponent result, once per row, with a write credit
+     - R row read at I+18, formatted beat to the DMA at I+21, a zero beat
+       when the issue carries the row's empty flag
    * - ``QrWbX``
      - after the last ``QrBack``, with a write credit
-     - formatted x beat to the DMA at I+21
+     - formatted x beat to the DMA at I+21, with the output shift qx that
+       ``kc_qr_back`` keeps from the largest ``|X_i|`` written
 
 An operation's writes finish at I+23, so the sequencer counts the slot's
 operation complete from cycle I+24 (``QrDoneAt``), and a back-substitution
-step from I+31.
+step from I+31. The exponent result (output shift q, ``FX`` and the
+returned residual) reaches the sequencer at I+22 of ``QrExp``, and the
+writeback reads and back substitution wait for it. A landing entry is free
+from I+21 of the ``QrMove`` or ``QrZeroRow`` that reads it, and a context
+is free once the sequencer has seen the write-back of its last operation,
+because a new row's move writes the context only at its own I+22.
+
+The record fields travel with the job end from the sequencer to the
+scheduler. The sequencer collects ``SAT`` per slot from the write-backs, the
+exponent result, the back-substitution steps and the formatted beats, and
+forms ``R_EXP = q - sh`` and ``X_EXP = qx - FX``.
 
 Pipeline
 --------
@@ -260,11 +274,45 @@ Storage
    * - Context rows, 16 slots x 2 x 9 x 28 bits
      - 8,064 bits
      - flops in arrays of 4,096 bits or less
-   * - Diagonal copies, row maxima, reciprocals, residual sums, x
-     - under 4,096 bits each array
+   * - Diagonal copies, row maxima, reciprocals, residual sums, x, column
+       sums of the scan (16 slots x 9 x 37 bits)
+     - under 4,096 bits each array, x and the column sums split by column
      - flops
 
 The element width is 28 bits and c and s carry 22 fraction bits, because a
 NumPy model of the plan's 24-bit elements and 20-bit c and s missed the
 2 LSB accuracy target on about 3% of problems with condition number up to
 1,000, while 28 and 24 bits missed none of 1,500.
+
+Targets
+-------
+
+The targets of the QR engine are those of its plan, measured at the top
+level with the 100-cycle memory. None is set from a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Workload and measurement points
+     - Target
+   * - Batch
+     - 64 problems of 32 rows and 8 unknowns, ``OPCODE`` 1, one client
+       submitting and all four enabled, no random backpressure, from the
+       doorbell to the last record write
+     - 24,000 cycles
+   * - Idle-client latency
+     - one 32 x 8 problem from an idle client while three clients saturate,
+       at several injection phases, the worst reported
+     - 1.5 times its idle-engine latency
+   * - Issue share
+     - four saturating clients weighted 4:2:1:1, mixed sizes, 20,000 cycles
+     - within 5% of the weights
+   * - R and z accuracy
+     - at least 1,000 random problems with condition number up to 1,000,
+       input scales from full range to single digits, against float64 QR
+       with a positive diagonal
+     - every element within 2 LSB for at least 99% of problems
+   * - Residual norm
+     - the same problems, against float64
+     - within 2 LSB

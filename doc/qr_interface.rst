@@ -182,7 +182,9 @@ stands for ``x_i * 2^X_EXP``.
    * - 3
      - ``WRITE_ERR``
      - every data write is still made
-     - as the job would have returned without the error
+     - as the job would have returned without the error, so ``FAIL_COL``
+       does not tell whether x was written, and software must treat every
+       output of the job as lost
    * - 4
      - ``WINDOW_ERR``
      - nothing
@@ -220,8 +222,8 @@ Square root and reciprocal
 
 For an integer d >= 1 the block computes ``(y, h, SQ)`` as follows. The
 first steps are those of the square-root unit of ``kc_chol``, which takes
-values below ``2^48``. A larger d is first shifted right by an even amount
-k, the smallest that leaves ``d >> k`` below ``2^48``, and k = 0 otherwise.
+values below ``2^47``. A larger d is first shifted right by an even amount
+k, the smallest that leaves ``d >> k`` below ``2^47``, and k = 0 otherwise.
 
 * Let ``b = bitlen(d >> k)`` and ``E = b - 16`` when b is even, ``E = b - 15``
   when b is odd. The mantissa m is ``(d >> k) << -E`` when E <= 0 and ``((d >>
@@ -305,12 +307,12 @@ bitlen(Z)``, and for i from n-1 down to 0
 otherwise, and it grows by one when ``rnd_qx(XM) > 32767``. The returned
 ``x_i = sat_16(rnd_qx(X_i))`` and ``X_EXP = qx - FX``.
 
-``FX`` places the estimate ``Z / min_j R_jj`` of the largest ``|x_i|`` near
-``2^28``. Because ``|x_i| <= sqrt(n) Z / sigma_min(R)`` and ``min_j R_jj >=
-sigma_min(R)``, the largest ``|X_i|`` stays below ``2^47`` while the
-condition number of R times ``sqrt(n)`` is below ``2^18``, and it keeps at
-least 16 significant bits while ``Z / min_j R_jj`` exceeds the largest
-``|x_i|`` by less than ``2^12``.
+``FX`` places the estimate ``Z / min_j R_jj`` of the largest ``|x_i|``
+between ``2^26`` and ``2^28``. Because ``|x_i| <= sqrt(n) Z / sigma_min(R)``
+and ``min_j R_jj >= sigma_min(R)``, the largest ``|X_i|`` stays below
+``2^47`` while the condition number of R times ``sqrt(n)`` is below
+``2^18``, and it keeps at least 16 significant bits while ``Z / min_j R_jj``
+exceeds the largest ``|x_i|`` by less than ``2^11``.
 
 Saturation
 ~~~~~~~~~~
@@ -392,3 +394,9 @@ addition:
        cycle
      - The new job sees nothing of the old one. Its empty R rows are
        returned as zeros.
+   * - A job's x output overlapping its own R output
+     - The order of those writes is free.
+   * - Rows of ``[A | b]`` that change while their problem runs, written by
+       software or by another job
+     - R, z, x, the residual norm, the exponents and ``SAT`` of that problem
+       are free. It still completes with exactly one record.
