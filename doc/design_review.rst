@@ -268,3 +268,163 @@ on.
        sequencer and the dot array refuse any count other than 8, 4, 2 or 1
        at elaboration.
      - ``make lint`` at every count.
+
+QR engine
+---------
+
+The plan of the QR engine was reviewed in the same way before design work,
+which gave QR-01 to QR-05. The changed plan, with wider elements, the
+pre-shift of the square-root input, the format of x and the fixed offsets of
+every issued operation, was reviewed again by a reviewer who read only the
+requirements and the plan, which gave QR-06 to QR-18. QR-19 was found by a
+NumPy model of the first plan's number formats before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QR-01
+     - With a fixed internal scale, A = [[3, 1], [4, 2]] returned R_01 and
+       R_11 about 50 and 100 LSB off, because small elements kept no bit
+       below the output LSB.
+     - high
+     - The slot scans its rows first and shifts the input so the largest
+       column norm sits just below the top of the element range. The residual
+       norm shares the exponent.
+     - ``test_qr01_small_elements`` and ``test_qr_special_inputs`` (``make
+       test-qr``).
+   * - QR-02
+     - Three clients took all 16 slots with 32 x 8 problems, and an idle
+       client's job waited about 3,500 cycles for a slot.
+     - high
+     - While any enabled client holds no slot, two slots are kept free for
+       the clients that hold none.
+     - ``test_qr02_idle_client`` (``make test-qr-clients``). The 1.5 times
+       latency target is not yet measured.
+   * - QR-03
+     - A slot rebound to another client's m = 3, n = 8 job wrote the old
+       job's R rows 3 to 7.
+     - high
+     - An empty flag per R row, set at bind. An empty row is written as zeros
+       and takes no part in the exponent.
+     - ``test_qr03_slot_rebind`` (``make test-qr-clients``).
+   * - QR-04
+     - A move into a free context and an all-zero row's residual had no fixed
+       write cycle, so they could meet other writes on the context and
+       residual ports.
+     - medium
+     - Both are issued operations with the rotation's write offsets. The
+       landing read of a move is reserved at issue and a meeting row beat
+       waits in a one-entry skid buffer.
+     - ``test_qr04_full_load_zero_rows`` (``make test-qr-clients``) and the
+       one-write-per-cycle assertions of the rotation array and the R store.
+   * - QR-05
+     - A column [32767, 32767, 32767, 32767, 462] returned R_00 = 32,768
+       after rounding, which was clipped and set the saturation flag.
+     - low
+     - The exponent is chosen after rounding the largest element and moves
+       one step coarser when it rounds out of range.
+     - ``test_qr05_column_near_limit`` (``make test-qr``).
+   * - QR-06
+     - A slot rebound to a job with empty R rows read those rows from the RAM
+       at writeback, with the previous client's values in them.
+     - high
+     - The writeback read carries the row's empty flag and the rotation
+       array sends a zero beat. The bind clears flops only, never the RAM.
+     - ``test_qr03_slot_rebind`` and the rotation array's assertion that an
+       empty row's beat is zero.
+   * - QR-07
+     - Moves could issue before the scan had reported the shift, so early
+       rows were shifted by a stale value.
+     - medium
+     - Moves and all-zero rows issue only after the slot's shift is known.
+     - ``test_qr_sizes`` (``make test-qr``), every problem of more than one
+       burst.
+   * - QR-08
+     - Writeback reads and the first back-substitution step could issue
+       before the exponent result was written.
+     - medium
+     - Both wait for the exponent result at I+22 of ``QrExp``.
+     - ``test_qr_sizes`` with ``OPCODE`` 1, and the sequencer's own
+       testbench (``make test-qr-seq``).
+   * - QR-09
+     - With m = 17 and an all-zero row 0, the entry of row 0 was never freed
+       by a move, so row 16 was never read again. No free point of an entry
+       or a context was stated.
+     - medium
+     - A landing entry is free from I+21 of the move or all-zero row that
+       reads it. A context is free once the write-back of its last operation
+       is seen.
+     - ``test_qr_special_inputs`` and ``test_qr04_full_load_zero_rows``.
+   * - QR-10
+     - Two clients could hold all 32 job tags behind a long problem, so an
+       idle client found a kept slot but no tag.
+     - medium
+     - None needed. The tag rule of ``kc_chol`` keeps two tags for every
+       client that holds fewer than two, so an idle client always finds a
+       tag.
+     - ``test_qr02_idle_client``. The latency target is not yet measured.
+   * - QR-11
+     - The specification stated no drain bound for a disabled client.
+     - medium
+     - Not yet fixed. The bound is listed as a missing item in the README.
+     - None yet.
+   * - QR-12
+     - The targets and the accuracy limits appeared in neither document.
+     - medium
+     - The architecture lists the targets. The bound on x is not yet stated.
+     - Not yet measured.
+   * - QR-13
+     - The claim of 16 significant bits in x was one bit too loose, because
+       the estimate lies between 2^26 and 2^28.
+     - low
+     - The specification states the range of the estimate and the condition
+       with 2^11.
+     - Worked case A = [[28671, 0], [0, 7]], b = [16384, 0] in the model
+       check (``make check-qr-model``).
+   * - QR-14
+     - A ``WRITE_ERR`` record does not tell whether x was written.
+     - low
+     - No change. The specification states that every output of such a job
+       must be treated as lost.
+     - ``test_qr_write_errors`` (``make test-qr-clients``).
+   * - QR-15
+     - A job whose x output overlaps its own R output had no stated
+       outcome.
+     - low
+     - The order of those writes is free.
+     - None, the outcome is free.
+   * - QR-16
+     - Rows that change between the scan and the second read give a result
+       that matches neither input.
+     - low
+     - The results of such a problem are free, and it still completes with
+       one record.
+     - None, the outcome is free.
+   * - QR-17
+     - The x array and the scan's column sums were over the 4,096-bit array
+       limit.
+     - low
+     - Both are split by column.
+     - ``make elab`` and the storage table of the architecture.
+   * - QR-18
+     - Nothing computed the output shift of x, and no path carried the record
+       fields to the scheduler.
+     - low
+     - The back-substitution unit keeps the largest ``|X_i|`` and qx, and the
+       record fields travel with the job end.
+     - ``test_qr_sizes`` with ``OPCODE`` 1.
+   * - QR-19
+     - With the first plan's 24-bit elements and 20-bit c and s, about 3% of
+       random problems with condition number up to 1,000 had an element of
+       R or z more than 2 LSB from float64 QR.
+     - high
+     - Elements are 28 bits and c and s carry 22 fraction bits, which left
+       every element within 0.6 LSB on the same kind of problems.
+     - ``make check-qr-model`` (400 random problems). The accuracy target
+       itself is not yet measured at the top level.
