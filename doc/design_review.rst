@@ -385,8 +385,7 @@ NumPy model of the first plan's number formats before the RTL was written.
      - low
      - The specification states the range of the estimate and the condition
        with 2^11.
-     - Worked case A = [[28671, 0], [0, 7]], b = [16384, 0] in the model
-       check (``make check-qr-model``).
+     - None, a wording fix of the specification.
    * - QR-14
      - A ``WRITE_ERR`` record does not tell whether x was written.
      - low
