@@ -57,7 +57,8 @@ the table below.
    * - ``EPSILON`` (client offset 0x24)
      - [15:0] rank threshold, unsigned, in units of one LSB of A
    * - Drain bound (section "Disable and drain")
-     - not stated for ``kc_qr`` in this version
+     - 16,384 cycles per job of the disabled client that holds a slot,
+       counted as in ``kc_chol``, with at most 24 dispatched jobs
 
 Descriptor
 ----------
@@ -313,6 +314,31 @@ and ``min_j R_jj >= sigma_min(R)``, the largest ``|X_i|`` stays below
 ``2^47`` while the condition number of R times ``sqrt(n)`` is below
 ``2^18``, and it keeps at least 16 significant bits while ``Z / min_j R_jj``
 exceeds the largest ``|x_i|`` by less than ``2^11``.
+
+Accuracy of x
+~~~~~~~~~~~~~
+
+The following bound holds for every job that ends ``DONE`` with ``OPCODE``
+1 and ``SAT`` clear. Let ``R_r`` and ``z_r`` be the returned R and z as real
+numbers (times ``2^R_EXP``), ``R_f`` and ``z_f`` the float64 QR
+factorization of the same input with a positive diagonal, ``x_f = R_f^-1
+z_f`` (which is ``numpy.linalg.lstsq`` of the input), and ``u = 2^(R_EXP -
+1)``, half a unit of the returned R. The engine's x is the back
+substitution on its internal R and z, which differ from ``R_r`` and ``z_r``
+by at most u in every element. With absolute values taken element by
+element, define
+
+* ``e_R = |R_r - R_f| + u`` on the upper triangle and ``e_z = |z_r - z_f| +
+  u``,
+* ``g = |R_r^-1| (e_z + e_R |x_f|) + 2^-20 |x_f| + 2^-FX |R_r^-1| |R_r| 1``,
+
+where the second term covers the 24-bit reciprocals and the third the
+rounding of every ``X_i``. Then every returned element satisfies ``|x_i
+2^X_EXP - x_f,i| <= g_i + 2^X_EXP``. The bound is first order in the
+errors, and the last unit covers the returned rounding, the second-order
+terms and the rounding of the float64 reference. ``FX`` is not returned,
+so ``2^-FX`` is taken as ``2^X_EXP``, which is at least as large because
+``qx`` is at least 0.
 
 Saturation
 ~~~~~~~~~~
