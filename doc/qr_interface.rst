@@ -330,7 +330,7 @@ element, define
 
 * ``e_R = |R_r - R_f| + u`` on the upper triangle and ``e_z = |z_r - z_f| +
   u``,
-* ``g = |R_r^-1| (e_z + e_R |x_f|) + 2^-20 |x_f| + 2^-FX |R_r^-1| |R_r| 1``,
+* ``g = |R_f^-1| (e_z + e_R |x_f|) + 2^-20 |x_f| + 2^-FX |R_f^-1| |R_f| 1``,
 
 where the second term covers the 24-bit reciprocals and the third the
 rounding of every ``X_i``. Then every returned element satisfies ``|x_i
