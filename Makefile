@@ -64,7 +64,7 @@ elab:
 
 # unit tests, top-level tests and the measured targets
 test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci \
-	test-qr-units
+	test-qr-units test-qr test-qr-clients
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)

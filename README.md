@@ -1,9 +1,20 @@
 # Kaposvar-CHOL
 
-Release 1.0. Kaposvar-CHOL is a batched Cholesky factorization engine for INT16 symmetric
-positive-definite matrices of order 1 to 16, written in synthesizable
-SystemVerilog. Four clients share one copy through their own descriptor rings
-in system memory. The block reads each matrix as a packed lower triangle,
+Kaposvar-CHOL is a family of batched linear-algebra engines for INT16 data,
+written in synthesizable SystemVerilog, each block usable alone. Four clients
+share one copy of a block through their own descriptor rings in system
+memory, and every block has the same register file, client rings, one
+256-bit AXI4 manager and one interrupt line per client.
+
+- `kc_chol`, release 1.0, factors symmetric positive-definite matrices of
+  order 1 to 16 by Cholesky and solves them for up to four right-hand sides.
+- `kc_qr`, version 0.1, solves least-squares problems of 1 to 64 rows and 1
+  to 8 unknowns by Givens rotations. It is not yet released: see "QR engine"
+  and "Known issues" below.
+
+## Cholesky engine
+
+`kc_chol` reads each matrix as a packed lower triangle,
 factors up to 16 matrices at once on eight 16-lane dot units and a pipelined
 reciprocal square root, and writes L in INT16 with a per-matrix exponent, the
 18-bit diagonal reciprocals and a completion record back to memory.
@@ -33,7 +44,7 @@ reciprocal square root, and writes L in INT16 with a per-matrix exponent, the
                                        +------------------+ pivots +-----------+
 ```
 
-## Features
+### Features
 
 - Matrices of order 1 to 16, INT16 elements with an even number of fraction
   bits from 0 to 14, packed lower triangle in row-major order.
@@ -64,17 +75,73 @@ reciprocal square root, and writes L in INT16 with a per-matrix exponent, the
 The interface is specified in `doc/interface.rst`, the design in
 `doc/architecture.rst`, the tests in `doc/test_plan.rst` and the review
 findings in `doc/design_review.rst`. The C register header is
-`sw/kc_chol_regs.h`.
+`sw/kc_chol_regs.h`, which includes the register map shared by both blocks,
+`sw/kc_regs.h`.
+
+## QR engine
+
+`kc_qr` minimizes ||A x - b|| for INT16 A of m rows and n unknowns with one
+right-hand side. It scans every problem for its largest column norm, shifts
+the input so that norm sits just below 2^26, and applies the rows in order
+to R by Givens rotations with 28-bit elements, two row contexts per slot and
+16 slots in flight on one rotation generator and one nine-lane rotation
+array. It returns R and z = Q^T b in INT16 with one exponent chosen after
+rounding, the residual norm, and on request x by back substitution.
+
+```
+            APB (32-bit)                    AXI4 manager (256-bit)
+                 |                                   ^ |
+        +--------v--------+   descriptors   +--------+-v--------------------+
+        |    kc_regs      |<--------------->|          kc_qr_dma             |
+        | 4 rings, queues |                 | scan, landing RAM, skid,       |
+        | kc_qr_desc      |                 | beat buffer, records           |
+        +--------+--------+                 +--+------+----------^----------+
+                 | jobs                        |scan, |landed     | R and x beats
+        +--------v--------+   bind      +------v------v---+      |
+        |   kc_qr_sched   |------------>|    kc_qr_seq    |      |
+        | DRR m x n, tags,|<------------| two contexts per|      |
+        | kept slots      |   job end   | slot, scoreboard|      |
+        +-----------------+             +--------+--------+      |
+                                                 | one issue per cycle
+              +----------------+-----------------+---------+     |
+              v                v                 v         v     |
+        +-----------+   +-------------+   +-------------+ +------+----+
+        | kc_qr_gen |-->| kc_qr_rot   |<->| kc_qr_rstore| | kc_qr_back|
+        | d, rsqrt, |c,s| contexts,   |   | R RAM, sums,| | x, format |
+        | newton    |   | 9 lanes     |   | exponents   | |           |
+        +-----------+   +-------------+   +-------------+ +-----------+
+```
+
+### Features
+
+- Problems of 1 to 64 rows and 1 to 8 unknowns, one 32-byte row of `[A | b]`
+  per beat, R written as n beats with z, x as one beat.
+- Exact column sums of squares and a per-problem shift, so small and
+  full-scale inputs keep the same guard bits.
+- Givens rotations with 28-bit elements and 24-bit c and s from the shared
+  reciprocal square root of `kc_chol` and one Newton step on the full sum.
+- Rank check against the client's epsilon, reported with the first
+  rank-deficient column. R, z and the residual norm are still returned.
+- Back substitution with a 48-bit x and its own exponent.
+- The register file, client rings, issue arbiter, square root, FIFOs, RAM
+  wrappers and reset synchronizer of `kc_chol`, shared and unchanged in
+  behaviour.
+- 32 job tags, DRR with a cost of m x n, two slots kept free for a client
+  that holds none.
+
+The interface is specified in `doc/qr_interface.rst`, the design in
+`doc/qr_architecture.rst`, and its review findings are in the QR section of
+`doc/design_review.rst`. The C register header is `sw/kc_qr_regs.h`.
 
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The design, `kc_chol.f` lists it in compile order |
+| `rtl/` | The designs, `kc_chol.f` and `kc_qr.f` list them in compile order |
 | `dv/` | Reference model, unit and top-level testbenches, test inputs |
 | `doc/` | Interface specification, architecture, design review, test plan |
 | `syn/` | Constraints, the layout configuration and the layout figures script |
-| `sw/` | Register header |
+| `sw/` | Register headers |
 | `tools/` | Commands of the simulator, synthesis, layout and equivalence tools, and their versions |
 
 ## Building and testing
@@ -95,7 +162,11 @@ root, the dot array and the issue arbiter, the top-level cocotb suites on the
 simulator (also from a random initial state), the top-level suite with 4, 2
 and 1 dot units and the four-client and solve suites with two, against the
 same model, four seeds of the constrained-random soak
-and the measured targets below. `make coverage` runs the top-level suites in
+and the measured targets below. For `kc_qr` the same three targets lint and
+read `rtl/kc_qr.f`, and `make test` also runs the unit testbenches of the QR
+units (`make test-qr-units`), the check of its model against float64 (`make
+check-qr-model`) and its two top-level suites (`make test-qr`, `make
+test-qr-clients`). `make coverage` runs the top-level suites in
 Verilator, on the shipped block and on a two-unit build, and fails under 90%
 line or branch coverage or when a cover point of the test plan is never hit.
 `make formal` runs the SymbiYosys proofs in `dv/formal/`. `make mutants`
@@ -115,9 +186,13 @@ make target each one serves are listed in `tools/README.rst`.
 
 ## Measured results
 
-Each figure was printed by the make target named beside it, on the shipped
-block (16 slots, eight dot units) unless a count is named, with the memory
+Each figure was printed by the make target named beside it, with the memory
 model's fixed 100-cycle latency.
+
+### Cholesky engine
+
+The figures are those of the shipped block (16 slots, eight dot units)
+unless a count is named.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -141,6 +216,15 @@ model's fixed 100-cycle latency.
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make eqcheck` |
 | Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make eqcheck-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
+
+### QR engine
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, QR-01 and QR-05, reset in traffic | every byte as the model | every byte as the model, 7 of 7 tests | `make test-qr` |
+| QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-clients` |
+| Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
+| Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 
 ## Place and route
 
@@ -168,6 +252,21 @@ from the same RTL and also reached GDS. The configuration is described in
 Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`.
 
 ## Known issues
+
+QR engine, which is not yet released:
+
+- Its targets are not yet measured: the batch of 64 problems of 32 x 8
+  within 24,000 cycles, the idle-client latency at several injection
+  phases, the issue share by weight and the accuracy of R, z, the residual
+  norm and x on at least 1,000 random problems. The drain bound that its
+  specification states is not yet measured either.
+- Its four-client tests do not yet cover a weight change or a client disable
+  with jobs in flight, each halt cause and its recovery, or a slot taken the
+  cycle after another client's job released it.
+- It has no coverage measurement, formal proofs, mutants, synthesis run,
+  layout or equivalence check yet, and no test plan.
+
+Cholesky engine:
 
 - The routed netlists have not been proved equal to the RTL in one step.
   Whole-design runs on the routed netlists of two earlier builds of this
