@@ -176,12 +176,41 @@ async def test_qr_rank_deficiency(dut):
             tag = 0x3080 + 0x100 * client.index + len(tasks)
             expected[tag] = (qm.RANK_DEF, column)
             tasks.append(Task(a, b, int(rng.integers(0, 2)), tag))
+
+        # a diagonal exactly at the threshold fails, one LSB above it passes
+        for column in (0, 3, 7) if client.epsilon else ():
+            for value, status in ((client.epsilon, qm.RANK_DEF), (-client.epsilon, qm.RANK_DEF),
+                                  (client.epsilon + 1, qm.DONE)):
+                a = np.diag([value if k == column else 1000 for k in range(8)])
+                tag = 0x30C0 + 0x100 * client.index + len(tasks)
+                expected[tag] = (status, column)
+                tasks.append(Task(a, rng.integers(-100, 100, 8), 1, tag))
         batches.append((client, tasks))
     await run_together(env, batches)
     for client, tasks in batches:
         env.check(len(client.results) == len(tasks), f"client {client.index}: {len(client.results)} records")
         expect_status(env, client, expected, "rank deficiency")
     conclude(env, "rank deficiency")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_qr_saturation(dut):
+    env, rng, (client,) = await setup(dut, 171)
+
+    # bidiagonal R whose inverse grows by the ratio per row, so only the solve clips
+    tasks = []
+    for index, (ratio, n) in enumerate(((16, 8), (64, 8), (300, 7), (32767, 8), (32767, 5), (8, 6))):
+        a = np.vstack([np.eye(n) - ratio * np.eye(n, k=1), np.zeros((index, n))])
+        b = rng.integers(-32768, 32768, n + index)
+        tasks += [Task(a, b, opcode, 0x7000 + 2 * index + opcode) for opcode in (0, 1)]
+    await run_batch(env, client, tasks, STALL_BUDGET)
+
+    for job, record in records(client):
+        clipped = job.desc.opcode == 1 and job.desc.user_tag < 0x700A
+        env.check(job.problem.sat == clipped, f"saturation tag 0x{job.desc.user_tag:04x}: model SAT {job.problem.sat}")
+        env.check(record["sat"] == clipped, f"saturation: {qm.describe_record(record)}")
+    env.check(len(client.results) == len(tasks), "saturation: records missing")
+    conclude(env, "saturation")
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")

@@ -1,13 +1,15 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, cycle_now
+from kc_env import BEAT, cycle_now, value_of
 from kc_measure import figure
 from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, records, run_batch, run_together, setup, window_of
 
 SLVERR = 2
 DECERR = 3
+HALTED = 4
 LOADED_LATENCY_TARGET = 1.5
 
 
@@ -275,3 +277,97 @@ async def test_qr_bad_descriptors(dut):
     check_statuses(env, clients, expected, "bad descriptors")
     env.check(len(clients[0].results) == len(tasks), "bad descriptors: records missing")
     conclude(env, "bad descriptors")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_disable_and_drain(dut):
+    env, rng, clients = await setup(dut, 801, 3, 24)
+    await env.client_write(0, km.IRQ_ENABLE, km.IRQ_DRAINED)
+
+    # more jobs than the client may hold tags for, so some are still queued at the disable
+    client = clients[0]
+    for task in good_tasks(rng, 23, 0x8000, rows=(17, 65)):
+        client.post(task)
+    await client.ring_doorbell()
+    others = [cocotb.start_soon(run_batch(env, c, good_tasks(rng, 20, 0x8800 + 0x100 * c.index), STALL_BUDGET))
+              for c in clients[1:]]
+    await client.collect(STALL_BUDGET, keep=len(client.pending) - 3)
+
+    # drain with work left, with no bound on the time because none is specified for this block
+    await env.client_write(0, km.CTRL, 0)
+    disabled = cycle_now()
+    if await env.wait_drained(0, STALL_BUDGET):
+        env.model.became_drained(0)
+        figure("QR drain time with 23 jobs posted", cycle_now() - disabled, unit="cycles")
+    head = await client.sync_head()
+    await ClockCycles(dut.clk, 2000)
+    env.check(await client.sync_head() == head and client.pending, f"HEAD moved from {head} while drained")
+    env.check(value_of(dut.irq) == 1, "irq_o[0] low after the drain with DRAINED enabled")
+    for address in (km.client_address(0, km.STATUS), km.client_address(0, km.IRQ_STATUS)):
+        await env.read_reg(address, label="drained: ")
+
+    await client.enable()
+    await client.collect(STALL_BUDGET)
+    for run in others:
+        await run
+    env.check(len(client.results) == 23, f"disable: {len(client.results)} records of 23")
+    conclude(env, "disable and drain")
+
+
+async def halt_and_resume(env, client, tasks, cause, fail_index, label):
+    """Run tasks until the client halts, compare its registers, enable it again and finish the ring."""
+    c = client.index
+    for task in tasks:
+        client.post(task)
+    await client.ring_doorbell()
+    start = cycle_now()
+    while not await env.client_read(c, km.STATUS, check=False) & HALTED:
+        if cycle_now() - start > STALL_BUDGET:
+            env.error(f"{label}: client {c} did not halt")
+            return
+        await ClockCycles(env.dut.clk, 20)
+    env.model.halt(c, cause, fail_index())
+    if await env.wait_drained(c, STALL_BUDGET):
+        env.model.became_drained(c)
+    head = await client.sync_head()
+    env.log.info(f"{label}: client {c} halted and drained at HEAD {head}, {len(client.pending)} entries left")
+    for _, address, _, job in client.pending:
+        env.check(env.untouched(address, address + BEAT), f"{label}: entry at 0x{address:08x} overwritten")
+    for offset in km.CLIENT_REGISTERS.values():
+        await env.read_reg(km.client_address(c, offset), label=f"{label} halted: ")
+    env.check(value_of(env.dut.irq) >> c & 1, f"{label}: irq_o[{c}] low after the halt")
+
+    await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+    await client.enable()
+    await client.collect(STALL_BUDGET)
+    env.check(not client.pending, f"{label}: {len(client.pending)} records missing after the restart")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_halts(dut):
+    env, rng, clients = await setup(dut, 901, 3, 24)
+    for c in (1, 2):
+        await env.client_write(c, km.IRQ_ENABLE, km.IRQ_ERROR)
+
+    # a failed record write halts client 1, a failed descriptor read halts client 2
+    record = clients[1].ring.entry_address(5)
+    env.memory.fail_writes(record, record + BEAT, DECERR, awid=2, count=1)
+    entry = clients[2].ring.entry_address(10)
+    fetch = env.memory.fail_reads(entry, entry + BEAT, SLVERR)
+
+    def first_of_failed_read():
+        env.check(len(fetch["hits"]) == 1, f"descriptor read failed {len(fetch['hits'])} times")
+        return (fetch["hits"][0] - clients[2].ring.base) // BEAT if fetch["hits"] else 0
+
+    background = cocotb.start_soon(run_batch(env, clients[0], good_tasks(rng, 30, 0x9000), STALL_BUDGET))
+    halts = [
+        cocotb.start_soon(halt_and_resume(env, clients[1], good_tasks(rng, 20, 0x9100), km.HALT_RECORD_WRITE,
+                                          lambda: 5, "record error")),
+        cocotb.start_soon(halt_and_resume(env, clients[2], good_tasks(rng, 20, 0x9200), km.HALT_DESC_READ,
+                                          first_of_failed_read, "descriptor error")),
+    ]
+    for run in halts + [background]:
+        await run
+    env.memory.clear_rules()
+    env.check(all(len(c.results) == 20 for c in clients[1:]), "halts: records missing")
+    conclude(env, "halts")
