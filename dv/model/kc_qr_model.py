@@ -218,7 +218,7 @@ DESCRIPTOR_FIELDS = {
     "x_addr": (4, 0, 0xFFFFFFFF),
 }
 
-# bits of each word that the block reads; the rest may carry junk
+# bits of each word that the block reads, any other bit may carry junk
 USED_BITS = [0] * 8
 for _word, _low, _mask in DESCRIPTOR_FIELDS.values():
     USED_BITS[_word] |= _mask << _low

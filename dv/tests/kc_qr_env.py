@@ -296,7 +296,7 @@ def records(client):
 
 
 def returned_r(env, job):
-    """Returned R (n by n) and z of a retired job as read from memory, in real units."""
+    """Returned R (n by n) and z of a retired job as read from memory."""
     desc = job.desc
     rows = [qm.unpack_rows(env.memory.read(desc.r_addr + BEAT * j, BEAT), 1, desc.cols) for j in range(desc.cols)]
     r = np.array([row[0][0] for row in rows], dtype=np.float64)

@@ -284,7 +284,7 @@ async def test_qr_disable_and_drain(dut):
     env, rng, clients = await setup(dut, 801, 3, 24)
     await env.client_write(0, km.IRQ_ENABLE, km.IRQ_DRAINED)
 
-    # more jobs than the client may hold tags for, so some are still queued at the disable
+    # more jobs than there are slots, so that some wait at the disable
     client = clients[0]
     for task in good_tasks(rng, 23, 0x8000, rows=(17, 65)):
         client.post(task)
