@@ -1,4 +1,5 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles
 
 import kc_model as km
@@ -371,3 +372,46 @@ async def test_qr_halts(dut):
     env.memory.clear_rules()
     env.check(all(len(c.results) == 20 for c in clients[1:]), "halts: records missing")
     conclude(env, "halts")
+
+
+def mixed_task(rng, tag, window):
+    """One random problem of a random kind, or a bad descriptor."""
+    m, n = int(rng.integers(1, 65)), int(rng.integers(1, 9))
+    a, b = random_problem(rng, m, n)
+    kind = int(rng.integers(0, 10))
+    changes = {}
+    if kind == 0:
+        a[rng.random(m) < 0.3] = 0
+    elif kind == 1:
+        a[:, rng.integers(0, n)] = 0
+    elif kind == 2:
+        a = np.where(rng.random((m, n)) < 0.5, -32768, 32767)
+    elif kind == 3:
+        a, b = rng.integers(-9, 10, (m, n)), rng.integers(-9, 10, m)
+    elif kind == 4:
+        changes = {"rows": int(rng.choice([0, 65, 100]))}
+    elif kind == 5:
+        changes = {"r_addr": window[1] - BEAT * int(rng.integers(0, n))}
+    junk = qm.random_junk(rng) if rng.random() < 0.3 else None
+    return Task(a, b, int(rng.integers(0, 2)), tag, changes=changes, junk=junk)
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_random_mix(dut):
+    env, rng, clients = await setup(dut, 1001, 4, 16)
+    for client in clients:
+        client.epsilon = int(rng.integers(0, 9))
+        await env.client_write(client.index, km.EPSILON, client.epsilon)
+        await env.client_write(client.index, km.WEIGHT, int(rng.integers(1, 16)), privileged=True)
+    for low in range(window_of(0)[0], window_of(3)[1], 0x800):
+        env.memory.delay_reads(low, low + 0x800, int(rng.integers(0, 300)))
+    env.memory.b_jitter = 40
+
+    batches = [(c, [mixed_task(rng, 0xA000 + 0x100 * c.index + i, window_of(c.index)) for i in range(40)])
+               for c in clients]
+    await run_together(env, batches)
+    env.memory.clear_rules()
+    statuses = sorted({job.status for c in clients for job, _ in c.results})
+    env.log.info(f"random mix: statuses {[qm.STATUS_NAMES[s] for s in statuses]}")
+    env.check(all(len(c.results) == 40 for c in clients), "random mix: records missing")
+    conclude(env, "random mix")
