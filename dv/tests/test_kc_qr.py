@@ -58,6 +58,32 @@ async def test_qr_id_and_config(dut):
     env.finish()
 
 
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_qr_register_access(dut):
+    env = await start_env(dut, 105)
+    rng = env.rng
+    addresses = register_map() + [0x010, 0x0FC, 0x134, 0x13C, 0x1FC, 0x200, 0xFFC]
+
+    # random accesses with every strobe and privilege, but never an enable, which would start fetching
+    for _ in range(400):
+        address = int(rng.choice(addresses))
+        privileged = bool(rng.integers(0, 2))
+        if rng.random() < 0.5:
+            await env.read_reg(address, privileged, label="random access: ")
+            continue
+        value = int(rng.integers(0, 1 << 32))
+        if address % 0x40 == km.CTRL and address >= km.CLIENT_BASE:
+            value &= ~1
+        elif address % 0x40 == km.RING_SIZE and rng.random() < 0.5:
+            value = int(rng.integers(0, 4100))
+        elif address % 0x40 in (km.TAIL, km.WEIGHT) and rng.random() < 0.5:
+            value = int(rng.integers(0, 20))
+        strobe = 0xF if rng.random() < 0.8 else int(rng.integers(0, 16))
+        await env.write_reg(address, value, strobe, privileged)
+    await compare_registers(env, "after random access: ")
+    env.finish()
+
+
 @cocotb.test(timeout_time=6000, timeout_unit="us")
 async def test_qr_sizes(dut):
     env, rng, (client,) = await setup(dut, 111, 1, 24)
