@@ -143,7 +143,8 @@ entry with every strobe set. Words 2 to 7 are zero.
      - ``SAT``, a value was clipped (section "Saturation")
    * - 0
      - [11:8]
-     - ``FAIL_COL``, the first rank-deficient column for ``RANK_DEF``, else 0
+     - ``FAIL_COL``, the first rank-deficient column of a rank-deficient
+       problem, also when its status is ``WRITE_ERR``, else 0
    * - 0
      - [23:16]
      - ``R_EXP``, signed exponent of R, z and the residual norm
