@@ -1,15 +1,24 @@
-# usage: gatesyn tools/synth.tcl OUT_DIR [DOT_UNITS], from the repository root
+# usage: gatesyn tools/synth.tcl OUT_DIR [BLOCK [DOT_UNITS]], from the repository root
+# BLOCK is kc_chol (default) or kc_qr; DOT_UNITS sets NumDotUnits of kc_chol
 
 set out_dir [lindex $argv 0]
-set dot_units [lindex $argv 1]
+set block [lindex $argv 1]
+if {$block eq ""} {
+  set block kc_chol
+}
+set dot_units [lindex $argv 2]
 if {$dot_units eq ""} {
   set dot_units 8
 }
-set top kc_chol
+set top $block
 
 source tools/synth_setup.tcl
 
-read_rtl -top $top -include rtl -define KC_RAM_MACROS -parameter NumDotUnits=$dot_units $sources
+set parameters {}
+if {$block eq "kc_chol"} {
+  lappend parameters -parameter NumDotUnits=$dot_units
+}
+read_rtl -top $top -include rtl -define KC_RAM_MACROS {*}$parameters $sources
 
 set_design_rules -same_polarity
 set_thread_count 4
@@ -17,7 +26,7 @@ set_thread_count 4
 # Aim 10% past the clock, because the estimate counts high-fanout buffering that the netlist does not have yet.
 set_layout_estimate -figures {derate 0.10}
 
-read_sdc syn/kc_chol.sdc
+read_sdc syn/$block.sdc
 synthesize -stages $out_dir/stages
 
 # results
@@ -36,7 +45,9 @@ set area 0.0
 foreach cell $cells {
   set area [expr {$area + [get_property $cell area]}]
 }
-puts [format "FIGURE dot_units %d" $dot_units]
+if {$block eq "kc_chol"} {
+  puts [format "FIGURE dot_units %d" $dot_units]
+}
 puts [format "FIGURE cells %d" [llength $cells]]
 puts [format "FIGURE area_um2 %.1f" $area]
 puts [format "FIGURE wns_ps %.1f" [worst_slack -max]]
