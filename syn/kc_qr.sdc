@@ -1,0 +1,51 @@
+# times in ps, loads in fF
+
+set clk_period 3000
+
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+set clk [get_clocks clk_i]
+
+# port groups
+set apb_in [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
+set apb_out [get_ports {prdata_o* pready_o pslverr_o}]
+set axi_ready_in [get_ports {m_axi_awready_i m_axi_wready_i m_axi_arready_i}]
+set axi_resp_in [get_ports {m_axi_bid_i* m_axi_bresp_i* m_axi_bvalid_i}]
+set axi_read_in [get_ports {m_axi_rid_i* m_axi_rdata_i* m_axi_rresp_i* m_axi_rlast_i m_axi_rvalid_i}]
+set axi_out [get_ports {m_axi_aw*_o m_axi_w*_o m_axi_bready_o m_axi_ar*_o m_axi_rready_o}]
+
+# The reset passes through the block's own synchronizer, so it is timed as a
+# plain input. The inst_id_i strap shares its budget.
+set_input_delay -clock $clk -max 600 [get_ports {rst_ni inst_id_i*}]
+set_input_delay -clock $clk -min 50 [get_ports {rst_ni inst_id_i*}]
+
+# apb
+set_input_delay -clock $clk -max 600 $apb_in
+set_input_delay -clock $clk -min 50 $apb_in
+set_output_delay -clock $clk -max 600 $apb_out
+set_output_delay -clock $clk -min 0 $apb_out
+
+# axi inputs
+set_input_delay -clock $clk -max 750 $axi_ready_in
+set_input_delay -clock $clk -min 50 $axi_ready_in
+set_input_delay -clock $clk -max 750 $axi_resp_in
+set_input_delay -clock $clk -min 50 $axi_resp_in
+set_input_delay -clock $clk -max 750 $axi_read_in
+set_input_delay -clock $clk -min 50 $axi_read_in
+
+# axi outputs
+set_output_delay -clock $clk -max 750 $axi_out
+set_output_delay -clock $clk -min 0 $axi_out
+
+# interrupts
+set_output_delay -clock $clk -max 600 [get_ports irq_o*]
+set_output_delay -clock $clk -min 0 [get_ports irq_o*]
+
+# drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# Recovery and removal at the asynchronous reset pins are left untimed until
+# the clock tree step, because the synchronized reset has no buffer tree
+# before placement and its slack would draw repair away from the data paths.
+set_false_path -to [all_registers -async_pins]
