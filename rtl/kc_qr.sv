@@ -105,6 +105,7 @@ module kc_qr
   logic [QrResW-1:0] res_sum;
   logic gen_valid;
   kc_qr_gen_t gen;
+  kc_qr_cs_t [QrNumLanes-1:0] lane_cs;
   kc_qr_row_t rrow;
   kc_qr_fmt_t fmt;
   kc_qr_recip_t recip;
@@ -334,7 +335,8 @@ module kc_qr
       .ctx_elem_i   (ctx_elem),
       .res_sum_i    (res_sum),
       .gen_valid_o  (gen_valid),
-      .gen_o        (gen)
+      .gen_o        (gen),
+      .lane_cs_o    (lane_cs)
   );
 
   // rotation array
@@ -347,6 +349,7 @@ module kc_qr
       .land_data_i    (land_data),
       .gen_valid_i    (gen_valid),
       .gen_i          (gen),
+      .lane_cs_i      (lane_cs),
       .rrow_i         (rrow),
       .fmt_i          (fmt),
       .rrow_wr_valid_o(rrow_wr_valid),

@@ -4,18 +4,19 @@ module kc_qr_gen
   import kc_pkg::*;
   import kc_qr_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       issue_valid_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          issue_valid_i,
     // only the op is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kc_qr_issue_t               issue_i,
+    input  kc_qr_issue_t                  issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed  [QrElemW-1:0] diag_i,
-    input  logic signed  [QrElemW-1:0] ctx_elem_i,
-    input  logic         [ QrResW-1:0] res_sum_i,
-    output logic                       gen_valid_o,
-    output kc_qr_gen_t                 gen_o
+    input  logic signed  [   QrElemW-1:0] diag_i,
+    input  logic signed  [   QrElemW-1:0] ctx_elem_i,
+    input  logic         [    QrResW-1:0] res_sum_i,
+    output logic                          gen_valid_o,
+    output kc_qr_gen_t                    gen_o,
+    output kc_qr_cs_t    [QrNumLanes-1:0] lane_cs_o
 );
 
   // stages, numbered by the cycle after issue in which their logic runs
@@ -131,6 +132,9 @@ module kc_qr_gen
   logic signed [QrCsW-1:0] c, s;
   logic c_sat, s_sat;
   kc_qr_gen_t gen_q;
+  // One copy of c and s per lane, so that each drives the products of its own lane only. The
+  // copies are kept, because synthesis would otherwise join equal registers back into one.
+  (* keep *) kc_qr_cs_t lane_cs_q[QrNumLanes];
 
   // the low product bits fall below the truncations of the newton step
   /* verilator lint_off UNUSEDSIGNAL */
@@ -340,6 +344,10 @@ module kc_qr_gen
     if (valid_q[CsStage]) begin
       gen_q.c <= c;
       gen_q.s <= s;
+      for (int lane = 0; lane < QrNumLanes; lane++) begin
+        lane_cs_q[lane].c <= c;
+        lane_cs_q[lane].s <= s;
+      end
       gen_q.y <= y_q[CsStage];
       gen_q.half_exp <= half_exp_q[CsStage];
       gen_q.root <= (op_q[CsStage] == QrRoot) ? root_q[CsStage] : '0;
@@ -353,6 +361,10 @@ module kc_qr_gen
 
   assign gen_valid_o = valid_q[OutStage];
   assign gen_o = gen_q;
+
+  for (genvar lane = 0; lane < QrNumLanes; lane++) begin : g_lane_cs
+    assign lane_cs_o[lane] = lane_cs_q[lane];
+  end
 
   // checks
 `ifndef SYNTHESIS
@@ -377,6 +389,10 @@ module kc_qr_gen
   `KC_ASSERT(gen_norm_fits_a, valid_q[RootStage] |-> norm_wide >> NormW == '0)
   `KC_ASSERT(gen_err_range_a, err_checked |-> err_q[ErrW-1] != err_q[ErrW-2])
   `KC_ASSERT(gen_out_known_a, gen_valid_o |-> !$isunknown(gen_o))
+  for (genvar lane = 0; lane < QrNumLanes; lane++) begin : g_lane_cs_check
+    `KC_ASSERT(gen_lane_cs_a,
+               gen_valid_o |-> lane_cs_o[lane].c == gen_o.c && lane_cs_o[lane].s == gen_o.s)
+  end
   `KC_ASSERT(gen_root_zero_a, gen_valid_o && op_q[OutStage] != QrRoot |-> gen_o.root == '0)
   `KC_COVER(gen_rotate_c, gen_valid_o && op_q[OutStage] == QrRotate)
   `KC_COVER(gen_recip_c, gen_valid_o && op_q[OutStage] == QrRecip)

@@ -185,6 +185,12 @@ package kc_qr_pkg;
     logic sat;
   } kc_qr_gen_t;
 
+  // c and s again, one copy for each rotation lane, in cycle I + QrGenOutAt
+  typedef struct packed {
+    logic signed [QrCsW-1:0] c;
+    logic signed [QrCsW-1:0] s;
+  } kc_qr_cs_t;
+
   typedef logic signed [QrElems-1:0][QrElemW-1:0] kc_qr_row_t;
 
   // r row write, rotation array to r store, in cycle I + QrWriteAt

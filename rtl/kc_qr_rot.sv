@@ -11,13 +11,14 @@ module kc_qr_rot
     input  kc_qr_issue_t               issue_i,
     output logic signed  [QrElemW-1:0] ctx_elem_o,
 
-    input logic       [DataW-1:0] land_data_i,
-    input logic                   gen_valid_i,
-    input kc_qr_gen_t             gen_i,
-    input kc_qr_row_t             rrow_i,
+    input logic       [     DataW-1:0] land_data_i,
+    input logic                        gen_valid_i,
+    input kc_qr_gen_t                  gen_i,
+    input kc_qr_cs_t  [QrNumLanes-1:0] lane_cs_i,
+    input kc_qr_row_t                  rrow_i,
     // only the r row shift is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input kc_qr_fmt_t             fmt_i,
+    input kc_qr_fmt_t                  fmt_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           rrow_wr_valid_o,
@@ -195,8 +196,8 @@ module kc_qr_rot
         .fetch_entry_i(entry_of(issue_q[FetchStage].slot, issue_q[FetchStage].ctx)),
         .fetch_elem_o (fetch_elem[k]),
         .prod_valid_i (prod_rotate_q),
-        .c_i          (gen_i.c),
-        .s_i          (gen_i.s),
+        .c_i          (lane_cs_i[k].c),
+        .s_i          (lane_cs_i[k].s),
         .r_i          (rrow_i[k]),
         .load_valid_i (prod_load_q),
         .load_negate_i(load_negate_q[ProdStage]),
@@ -382,6 +383,10 @@ module kc_qr_rot
       rot_load_sign_a,
       prod_load_q |-> load_negate_q[ProdStage] == fetch_elem[issue_q[ProdStage].col][QrElemW-1])
   `KC_ASSERT(rot_gen_valid_a, prod_rotate_q |-> gen_valid_i && !$isunknown(gen_i))
+  for (genvar k = 0; k < QrElems; k++) begin : g_lane_cs_check
+    `KC_ASSERT(rot_lane_cs_a,
+               prod_rotate_q |-> lane_cs_i[k].c == gen_i.c && lane_cs_i[k].s == gen_i.s)
+  end
   `KC_ASSERT(rot_cs_norm_a,
              prod_rotate_q |-> cs_norm < CsNormTolerance && cs_norm > -CsNormTolerance)
   `KC_ASSERT(rot_rrow_known_a, prod_rotate_q |-> !$isunknown(rrow_i))

@@ -47,6 +47,7 @@ module tb_kc_qr_gen;
   logic [QrResW-1:0] res_sum;
   logic gen_valid;
   kc_qr_gen_t gen;
+  kc_qr_cs_t [QrNumLanes-1:0] lane_cs;
 
   // operands of the op issued in the previous cycle
   logic next_valid = 1'b0;
@@ -86,7 +87,8 @@ module tb_kc_qr_gen;
       .ctx_elem_i   (ctx_elem),
       .res_sum_i    (res_sum),
       .gen_valid_o  (gen_valid),
-      .gen_o        (gen)
+      .gen_o        (gen),
+      .lane_cs_o    (lane_cs)
   );
 
   always @(posedge clk_i) begin

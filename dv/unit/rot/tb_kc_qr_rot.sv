@@ -41,6 +41,7 @@ module tb_kc_qr_rot;
   logic [DataW-1:0] land_data;
   logic gen_valid;
   kc_qr_gen_t gen;
+  kc_qr_cs_t [QrNumLanes-1:0] lane_cs;
   kc_qr_row_t rrow;
   kc_qr_fmt_t fmt;
   logic rrow_wr_valid, res_add_valid, ctx_wb_valid, beat_valid;
@@ -60,6 +61,7 @@ module tb_kc_qr_rot;
       .land_data_i    (land_data),
       .gen_valid_i    (gen_valid),
       .gen_i          (gen),
+      .lane_cs_i      (lane_cs),
       .rrow_i         (rrow),
       .fmt_i          (fmt),
       .rrow_wr_valid_o(rrow_wr_valid),
@@ -242,6 +244,14 @@ module tb_kc_qr_rot;
     endcase
     return op;
   endfunction
+
+  // every lane gets the generator's c and s
+  always_comb begin
+    for (int k = 0; k < QrNumLanes; k++) begin
+      lane_cs[k].c = gen.c;
+      lane_cs[k].s = gen.s;
+    end
+  end
 
   // drive the inputs that other units give at fixed offsets
   always @(posedge clk_i) begin
