@@ -27,6 +27,7 @@ module kc_qr_back_step
   localparam int unsigned PartW = 16;
   localparam int unsigned XParts = QrXW / PartW;
   localparam int unsigned NumLanes = QrMaxCols - 1;
+  localparam int unsigned LowLanes = (NumLanes + 1) / 2;
   localparam int unsigned LaneW = QrElemW + PartW + 1;
   localparam int unsigned LaneSumW = LaneW + $clog2(NumLanes);
   localparam int unsigned LowMidW = LaneSumW + PartW + 1;
@@ -64,8 +65,10 @@ module kc_qr_back_step
 
   logic signed [LaneW-1:0] lane_part_q[NumLanes][XParts];
   logic signed [ShiftedW-1:0] z_shifted_q[2:5];
-  logic signed [LaneSumW-1:0] lane_sum[XParts];
-  logic signed [LaneSumW-1:0] lane_sum_q[XParts];
+  logic signed [LaneSumW-1:0] low_lanes_sum[XParts];
+  logic signed [LaneSumW-1:0] high_lanes_sum[XParts];
+  logic signed [LaneSumW-1:0] low_lanes_sum_q[XParts];
+  logic signed [LaneSumW-1:0] high_lanes_sum_q[XParts];
   logic signed [LowMidW-1:0] low_mid_q;
   logic signed [LaneSumW-1:0] high_q;
   logic signed [DotSumW-1:0] dot_q;
@@ -135,19 +138,25 @@ module kc_qr_back_step
     end
   end
 
-  // lane sums per piece
+  // lane sums per piece, in two halves that the next stage adds, so that neither stage sums all
+  // seven lanes
   always_comb begin
     for (int part = 0; part < XParts; part++) begin
-      lane_sum[part] = '0;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        lane_sum[part] = lane_sum[part] + LaneSumW'(lane_part_q[lane][part]);
+      low_lanes_sum[part]  = '0;
+      high_lanes_sum[part] = '0;
+      for (int lane = 0; lane < LowLanes; lane++) begin
+        low_lanes_sum[part] = low_lanes_sum[part] + LaneSumW'(lane_part_q[lane][part]);
+      end
+      for (int lane = LowLanes; lane < NumLanes; lane++) begin
+        high_lanes_sum[part] = high_lanes_sum[part] + LaneSumW'(lane_part_q[lane][part]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      lane_sum_q <= lane_sum;
+      low_lanes_sum_q <= low_lanes_sum;
+      high_lanes_sum_q <= high_lanes_sum;
       z_shifted_q[3] <= z_shifted_q[2];
       y_q[3] <= y_q[2];
       half_q[3] <= half_q[2];
@@ -157,8 +166,9 @@ module kc_qr_back_step
   // dot product, low and middle pieces
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      low_mid_q <= LowMidW'(lane_sum_q[0]) + (LowMidW'(lane_sum_q[1]) <<< PartW);
-      high_q <= lane_sum_q[XParts-1];
+      low_mid_q <= LowMidW'(low_lanes_sum_q[0]) + LowMidW'(high_lanes_sum_q[0]) +
+          (LowMidW'(low_lanes_sum_q[1]) <<< PartW) + (LowMidW'(high_lanes_sum_q[1]) <<< PartW);
+      high_q <= low_lanes_sum_q[XParts-1] + high_lanes_sum_q[XParts-1];
       z_shifted_q[4] <= z_shifted_q[3];
       y_q[4] <= y_q[3];
       half_q[4] <= half_q[3];
