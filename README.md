@@ -211,7 +211,7 @@ unless a count is named.
 | Line and branch coverage of the RTL | 90% | 99.3% lines, 98.6% branches, slot reuse in the next cycle hit 202 times | `make coverage` |
 | Mutants (36 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
-| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +69.6 ps, 642,388 cells, 98,591 um2 | `make synth` |
+| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +64.5 ps, 642,787 cells, 98,667 um2 | `make synth` |
 | Synthesis at 3.0 ns, slow corner, four dot units | no negative slack | +118.7 ps, 577,421 cells, 89,213 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make eqcheck` |
 | Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make eqcheck-layout` |
@@ -225,6 +225,7 @@ unless a count is named.
 | QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-clients` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
+| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack | +116.3 ps (the tool's layout estimate +48 ps), 378,586 cells, 59,778 um2 | `make synth-qr` |
 
 ## Place and route
 
@@ -263,8 +264,8 @@ QR engine, which is not yet released:
 - Its four-client tests do not yet cover a weight change or a client disable
   with jobs in flight, each halt cause and its recovery, or a slot taken the
   cycle after another client's job released it.
-- It has no coverage measurement, formal proofs, mutants, synthesis run,
-  layout or equivalence check yet, and no test plan.
+- It has no coverage measurement, formal proofs, mutants, layout or
+  equivalence check yet, and no test plan.
 
 Cholesky engine:
 
