@@ -13,9 +13,13 @@ kc_dma_rd.sv
 kc_dma_xfer.sv
 kc_dma_wr.sv
 kc_dma.sv
+kc_seq_pkg.sv
 kc_seq_fifo2.sv
 kc_seq_arb.sv
 kc_seq_capture.sv
+kc_seq_pass.sv
+kc_seq_scale.sv
+kc_seq_check.sv
 kc_seq.sv
 kc_dot_resbuf.sv
 kc_dot_unit.sv

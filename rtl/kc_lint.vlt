@@ -5,3 +5,6 @@ lint_off -rule SYNCASYNCNET
 
 // the package also carries register offsets and limits for the software view and the testbench
 lint_off -rule UNUSEDPARAM -file "*kc_pkg.sv"
+
+// the sequencer's checker reads only the fields of each event that its properties need
+lint_off -rule UNUSEDSIGNAL -file "*kc_seq_check.sv"

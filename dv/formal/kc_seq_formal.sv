@@ -326,29 +326,29 @@ module kc_seq_formal
     // the scale queue, two banks filled and read in turn
     always_comb begin
       queue_ok = ((queue_count(0) == queue_count(1)) ==
-                  (dut.u_scale_queue.wr_bank_q == dut.u_scale_queue.rd_bank_q)) &&
-          (queue_count(dut.u_scale_queue.rd_bank_q) >= queue_count(!dut.u_scale_queue.rd_bank_q));
+                  (dut.u_scale.u_scale_queue.wr_bank_q == dut.u_scale.u_scale_queue.rd_bank_q)) &&
+          (queue_count(dut.u_scale.u_scale_queue.rd_bank_q) >= queue_count(!dut.u_scale.u_scale_queue.rd_bank_q));
       for (int b = 0; b < 2; b++) begin
         int count, rd, wr;
         count = queue_count(b);
-        rd = (b == 0) ? int'(dut.u_scale_queue.gen_bank[0].u_bank.rd_ptr_q) :
-            int'(dut.u_scale_queue.gen_bank[1].u_bank.rd_ptr_q);
-        wr = (b == 0) ? int'(dut.u_scale_queue.gen_bank[0].u_bank.wr_ptr_q) :
-            int'(dut.u_scale_queue.gen_bank[1].u_bank.wr_ptr_q);
+        rd = (b == 0) ? int'(dut.u_scale.u_scale_queue.gen_bank[0].u_bank.rd_ptr_q) :
+            int'(dut.u_scale.u_scale_queue.gen_bank[1].u_bank.rd_ptr_q);
+        wr = (b == 0) ? int'(dut.u_scale.u_scale_queue.gen_bank[0].u_bank.wr_ptr_q) :
+            int'(dut.u_scale.u_scale_queue.gen_bank[1].u_bank.wr_ptr_q);
         if ((count > BankDepth) || (rd >= BankDepth) || (wr >= BankDepth) ||
             ((wr - rd + ((wr < rd) ? BankDepth : 0)) != ((count == BankDepth) ? 0 : count)))
           queue_ok = 1'b0;
         for (int j = 0; j < BankDepth; j++) begin
           queue_live[b][j] = ((j - rd + ((j < rd) ? BankDepth : 0)) < count);
-          queue_slot[b][j] = (b == 0) ? dut.u_scale_queue.gen_bank[0].u_bank.mem_q[j] :
-              dut.u_scale_queue.gen_bank[1].u_bank.mem_q[j];
+          queue_slot[b][j] = (b == 0) ? dut.u_scale.u_scale_queue.gen_bank[0].u_bank.mem_q[j] :
+              dut.u_scale.u_scale_queue.gen_bank[1].u_bank.mem_q[j];
         end
       end
     end
 
     function automatic int queue_count(input logic bank);
-      return bank ? int'(dut.u_scale_queue.gen_bank[1].u_bank.count_q) :
-          int'(dut.u_scale_queue.gen_bank[0].u_bank.count_q);
+      return bank ? int'(dut.u_scale.u_scale_queue.gen_bank[1].u_bank.count_q) :
+          int'(dut.u_scale.u_scale_queue.gen_bank[0].u_bank.count_q);
     endfunction
 
     always_comb begin
@@ -372,8 +372,8 @@ module kc_seq_formal
         at_col = col_mask_t'(1) << written;
         last_col = written + OrderW'(1) == order;
         ok = dut.pivot_ok_q[s];
-        hold_root = dut.root_held_q[s];
-        hold_res = dut.res_held_q[s];
+        hold_root = dut.u_scale.root_held_q[s];
+        hold_res = dut.u_scale.res_held_q[s];
         pend = dut.start_pend_q && (dut.start_slot_q == SlotW'(s));
         done = dut.slot_done_valid_q && (dut.slot_done_q.slot == SlotW'(s));
         read_issue = dut.u_capture.read_op_q && dut.u_capture.read_q.op_issue &&
@@ -492,11 +492,11 @@ module kc_seq_formal
               (OrderW'(root_pipe_q[i].col) != written))
             root_ok[s] = 1'b0;
         end
-        if (root_waits && !((OrderW'(dut.root_q[s].col) == written) && !last_col))
+        if (root_waits && !((OrderW'(dut.u_scale.root_q[s].col) == written) && !last_col))
           root_ok[s] = 1'b0;
         if (busy && run && !pend && (pivot_n == 0) && !passed_q[s][col]) root_ok[s] = 1'b0;
-        if ((hold_root || (queue_n != 0)) && !((root_col_q[s] == dut.root_q[s].col) &&
-                                               (root_recip_q[s] == dut.root_q[s].recip)))
+        if ((hold_root || (queue_n != 0)) && !((root_col_q[s] == dut.u_scale.root_q[s].col) &&
+                                               (root_recip_q[s] == dut.u_scale.root_q[s].recip)))
           root_ok[s] = 1'b0;
         if (scale_factor && (scale.slot == SlotW'(s)) &&
             !((root_col_q[s] == scale.col) && (root_recip_q[s] == scale.recip)))
@@ -535,7 +535,7 @@ module kc_seq_formal
         if ((scale_n != 0) && ((res_n != 0) || (ok != last_col) ||
                                (next != (last_col ? written : written + OrderW'(1)))))
           scale_ok[s] = 1'b0;
-        if ((queue_n != 0) && (OrderW'(dut.root_q[s].col) != written)) scale_ok[s] = 1'b0;
+        if ((queue_n != 0) && (OrderW'(dut.u_scale.root_q[s].col) != written)) scale_ok[s] = 1'b0;
         if (scale_factor && (scale.slot == SlotW'(s)) && (OrderW'(scale.col) != written))
           scale_ok[s] = 1'b0;
         for (int i = 0; i < ScaleLatency; i++) begin

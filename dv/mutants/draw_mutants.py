@@ -33,6 +33,8 @@ UNIT_FILES = [
     "kc_dma.sv",
     "kc_slot_store.sv",
     "kc_seq.sv",
+    "kc_seq_pass.sv",
+    "kc_seq_scale.sv",
     "kc_seq_arb.sv",
     "kc_seq_capture.sv",
     "kc_seq_fifo2.sv",
