@@ -4,17 +4,27 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import MEM_BASE, MEM_SIZE, RING_AREA, Client, Env, run_batch, stretched, value_of
+from kc_env import BEAT, LATENCY, MEM_BASE, MEM_SIZE, RING_AREA, Client, Env, cycle_now, run_batch, stretched, value_of
 
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 UNMAPPED = [0x010, 0x020, 0x0F0, 0x0FC, 0x134, 0x138, 0x13C, 0x174, 0x1B8, 0x1FC, 0x200, 0x7F0, 0xFFC]
 READ_ONLY_CLIENT = [km.STATUS, km.HEAD, km.FAIL_INDEX]
+DISPATCH_DELAYS = 20
+DISPATCH_START = LATENCY - 8
 
 
 async def start(dut, seed):
     env = Env(dut, seed)
     await env.reset()
     return env
+
+
+def check_untouched(env, client, label):
+    for index, address, _, job in client.pending:
+        desc = job.desc
+        env.check(env.untouched(address, address + BEAT), f"{label}: entry {index} overwritten")
+        env.check(env.untouched(desc.l_addr, desc.l_addr + km.l_bytes(desc.order)),
+                  f"{label}: L of entry {index} written before it was run")
 
 
 async def read_all(env, label=""):
@@ -346,6 +356,61 @@ async def test_disable_in_traffic(dut):
     await client.collect(stretched(3000))
     await read_all(env, "disable in traffic: ")
     env.check_memory("disable in traffic")
+    await env.check_dot_units()
+    env.finish()
+
+
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
+async def test_disable_at_dispatch(dut):
+    env = await start(dut, 92)
+    rng = env.rng
+    client = Client(env, 0, MEM_BASE, 64)
+    await client.configure()
+    allocator = st.Allocator()
+    outcomes = []
+
+    # without read backpressure the descriptor data returns a fixed time after its
+    # address, and the disable write is placed one cycle later in every round
+    env.memory.r.clear_pause_generator()
+    env.memory.r.pause = False
+    for delay in range(DISPATCH_DELAYS):
+        n = int(rng.integers(2, 9))
+        client.post(st.place(env, allocator, st.good_spd(rng, n, 4), 4, 0x9400 + delay))
+        index, entry = client.pending[-1][0], client.pending[-1][1]
+        env.monitor.trace = []
+        await client.ring_doorbell()
+        start_cycle = cycle_now()
+        while not any(e[1] == "ar" and e[3] == entry for e in env.monitor.trace):
+            if cycle_now() - start_cycle > stretched(2000):
+                env.error(f"delay {delay}: descriptor of entry {index} not read")
+                env.finish()
+            await RisingEdge(dut.clk)
+        requested = next(e[0] for e in env.monitor.trace if e[1] == "ar" and e[3] == entry)
+        env.monitor.trace = None
+        await ClockCycles(dut.clk, requested + DISPATCH_START + delay - cycle_now())
+        await client.disable()
+
+        # a job dispatched up to the disable cycle runs, the next entry stays untouched
+        await client.sync_head()
+        kept = not client.pending
+        outcomes.append(kept)
+        env.check(client.head == (index + 1 if kept else index) % client.ring.size,
+                  f"delay {delay}: HEAD {client.head} after the drain, entry {index}")
+        check_untouched(env, client, f"delay {delay}")
+        await ClockCycles(dut.clk, 200)
+        head = await client.sync_head()
+        env.check(head == client.head, f"delay {delay}: HEAD moved to {head} while drained")
+        env.cover("disable_kept" if kept else "disable_dropped")
+
+        await client.enable()
+        await client.collect(stretched(3000))
+
+    env.log.info("kept at each delay: " + "".join("k" if kept else "d" for kept in outcomes))
+    boundary = [k for k in range(1, len(outcomes)) if outcomes[k] and not outcomes[k - 1]]
+    env.check(len(boundary) == 1 and outcomes == sorted(outcomes),
+              f"no single step from dropped to kept over the delays: {outcomes}")
+    await read_all(env, "disable at dispatch: ")
+    env.check_memory("disable at dispatch")
     await env.check_dot_units()
     env.finish()
 

@@ -18,6 +18,8 @@ DRAINED = 2
 HALTED = 4
 DRAIN_LIMIT = 16384 // DOT_UNITS
 RHS = 4
+# a client holds at most 40 of the 48 job tags
+MAX_TAGS_PER_CLIENT = 40
 CLIENTS = range(km.NUM_CLIENTS)
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 
@@ -766,6 +768,51 @@ async def test_job_tags(dut):
         ok = await together(clients[0].collect(STALL), clients[1].collect(STALL))
         env.check(all(ok), "backlog stalled")
         await final_checks(env, clients, "job tags")
+
+    await guarded(env, body(), 40000)
+
+
+@cocotb.test(timeout_time=stretched(1500), timeout_unit="us")
+async def test_tag_limit(dut):
+    env = await start(dut, 113)
+    rng = env.rng
+    clients = await make_clients(env, sizes=(64, 8, 8, 8))
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    env.monitor.trace = []
+
+    async def body():
+        # a first job whose A arrives late holds back every record of client 0
+        delay = stretched(3000)
+        descs = st.spd_jobs(env, rng, allocators[0], [16] + [1] * 56, 0xB000)
+        first = descs[0]
+        env.memory.delay_reads(first.a_addr, first.a_addr + km.a_bytes(16), delay)
+        for desc in descs:
+            clients[0].post(desc)
+        await clients[0].ring_doorbell()
+        posted = cycle_now()
+
+        # another client is served while client 0 is at its limit
+        await ClockCycles(dut.clk, delay // 2)
+        other = st.spd_jobs(env, rng, allocators[1], [8], 0xB100)[0]
+        clients[1].post(other)
+        await clients[1].ring_doorbell()
+        env.check(await clients[1].collect(STALL), "client 1 not served beside the held tags")
+        await ClockCycles(dut.clk, max(1, posted + delay - stretched(200) - cycle_now()))
+
+        # tags of client 0 in use: every job whose A was read, none of its records written
+        starts = {desc.a_addr for desc in descs}
+        dispatched = sum(1 for e in env.monitor.trace if e[1] == "ar" and e[3] in starts)
+        records = sum(1 for e in env.monitor.trace if e[1] == "aw" and e[2] == 1)
+        client_one = [e[0] for e in env.monitor.trace if e[1] == "b" and e[2] == 2]
+        env.log.info(f"client 0 before its first A data: {dispatched} jobs dispatched, {records} records; "
+                     f"client 1 record response at {client_one[0] - posted if client_one else None}")
+        env.check(records == 0, f"client 0 wrote {records} records before its first job could finish")
+        env.check(dispatched == MAX_TAGS_PER_CLIENT,
+                  f"client 0 dispatched {dispatched} jobs, its tag limit is {MAX_TAGS_PER_CLIENT}")
+
+        env.monitor.trace = None
+        env.check(await clients[0].collect(delay + STALL), "client 0 stalled after the late read")
+        await final_checks(env, clients, "tag limit")
 
     await guarded(env, body(), 40000)
 
