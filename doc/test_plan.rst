@@ -184,6 +184,16 @@ that covers the test memory, except where noted.
        over, ``HEAD`` must then stay put, and ``IRQ_STATUS.DRAINED`` must
        raise ``irq_o[0]``. After ``ENABLE`` is set again every remaining
        record must be written.
+   * - ``test_disable_at_dispatch``
+     - 92
+     - Twenty rounds on a ring of 64, without backpressure on R. Each round
+       posts one job, waits for the address of its descriptor read and clears
+       ``ENABLE`` 92 to 111 cycles later, one more each round, so that one
+       round meets the cycle in which the job is dispatched. After the drain
+       ``HEAD`` must stand after the job if it was kept and on it otherwise,
+       and must stay there. A dropped job must be untouched, and it runs
+       after the next enable. Over the rounds the job must be dropped up to
+       one delay and kept from the next on.
    * - ``test_reset_in_traffic``
      - 71
      - 24 jobs are posted and ``rst_ni`` falls between clock edges after three
@@ -232,9 +242,92 @@ every test. The targets are met by the whole run.
    * - ``r_interleaved``
      - read bursts of two IDs interleaved
 
-The scheduler carries the cover point ``sched_slot_reuse_next_cycle_c``, a
-``KC_COVER`` of a slot that is bound again in the cycle after its release. It is counted by the
-Verilator run of ``make coverage``, which fails when it is never hit.
+Every cover property of the RTL (``KC_COVER``) must be hit in the Verilator
+run of ``make coverage``, apart from those listed below, which no legal
+stimulus can reach. The scheduler's ``sched_slot_reuse_next_cycle_c``, a slot
+that is bound again in the cycle after its release, is printed with its count.
+
+Unreachable cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` lists the following properties as exceptions and fails if
+one of them is hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Event
+   * - ``desc_refused_c``, ``refuse_waits_c``
+     - ``kc_dma_rd``
+     - a descriptor read refused by the window check, and its refusal beats
+       waiting for returning descriptor beats
+   * - ``burst_refused_c``
+     - ``kc_dma_rd``
+     - a read burst of A or b refused by the window check
+   * - ``data_refused_c``, ``record_refused_c``
+     - ``kc_dma_wr``
+     - a data write or a record refused by the window check
+   * - ``two_frames_done_c``
+     - ``kc_dma_rd``
+     - two landing frames complete at once
+   * - ``done_same_cycle_c``
+     - ``kc_sched``
+     - the slot release and the write completion of one job in the same cycle
+   * - ``store_read_during_write_c``, ``store_recip_read_during_write_c``
+     - ``kc_slot_store``
+     - a read of a slot, or of its reciprocals, in the cycle of a write to it
+
+The DMA checks every request against the window of its client before it is
+issued and refuses one that lies outside. No request can fail that check,
+because every range was checked before and the window cannot change while a
+request of the client is possible:
+
+* the ring range is checked when ``ENABLE`` is set, and the A, b and L ranges
+  when the descriptor is parsed, so a job whose ranges leave the window ends
+  ``WINDOW_ERR`` without a request;
+* ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` and ``WIN_LIMIT`` can only be
+  written while the client is drained;
+* a drained client has no descriptor fetch pending or in flight, holds no job
+  tag and has no record pending, while a descriptor read lasts from the fetch
+  request to its last beat, a job makes its reads and data writes while it
+  holds its tag, and a record write is pending from its request to its
+  response;
+* every burst lies inside the range that was checked, because the window
+  limit, the ring base and the A, b and L addresses are multiples of 32, so
+  rounding a range up to whole beats keeps it in the window.
+
+The refusal paths stay in the design, because the interface specification
+requires every request to be checked again before it is issued. The
+assertions ``ar_window_a`` and ``aw_in_window_a`` check in every simulation
+that each issued request lies in its window.
+
+A frame of the read side is done when its last burst ends. A burst ends with
+its last read beat, one beat arrives per cycle, and one done frame is
+reported to the scheduler in every cycle, so a second frame can only be done
+at the same time when a refused burst ends it. ``two_frames_done_c`` therefore
+needs ``burst_refused_c``.
+
+The sequencer pushes the end marker of a job into its writeback queue in the
+cycle before it reports the slot release. The write completion is reported
+when the marker leaves the write response queue, after the writeback queue,
+the beat and issue registers of the write side and the completion register,
+so it follows the release by at least four cycles.
+
+The dot array writes a slot only in the cycle in which it reports a column or
+solve step done (``col_done_with_res_wr_a``). Every read of a slot waits for
+the column or step written last: an issue of column j needs column j-1, a
+solve step the step before, and the final capture and the solution beats the
+last column or step. The sequencer counts the report at the end of the write
+cycle, grants the read in the next cycle at the earliest and reads one cycle
+after the grant, and the next write to the slot needs the issue that this read
+serves. The reciprocals of a slot are read for the reciprocal beats only after
+its last column is written, and each reciprocal is written one cycle after its
+root returns, before the scale of its column.
+
+Neither the two frames nor the three coincidences have logic of their own, so
+nothing can be removed for them.
 
 Solve tests
 -----------
@@ -623,6 +716,15 @@ Tests
        hold more than 40, clients 0 and 1 together may hold at most 44 while
        clients 2 and 3 hold none, and together they must reach at least 40,
        so the backlog really held the tags.
+   * - ``test_tag_limit``
+     - 113
+     - Client 0 (ring of 64) posts an order-16 job whose A reads are delayed
+       by 3,000 cycles, followed by 56 order-1 jobs. Half-way through the
+       delay client 1 posts an order-8 job, whose record must return. Shortly
+       before the delayed data arrives, client 0 must have written no record
+       and must have read A of exactly 40 jobs. The limit of 40 is the one
+       that binds, because the reserve of the three other clients, which
+       hold no tag, still leaves 42.
    * - ``test_register_access``
      - 111
      - For each client in turn, an order-16 job with a delayed A read and two
@@ -819,6 +921,11 @@ Corner cases and invariants
        often ``test_kc_fairness``, ``test_kc_clients`` and ``test_kc_latency``.
        The cover point ``sched_slot_reuse_next_cycle_c`` must be hit in
        ``make coverage``.
+   * - A descriptor dispatched in the cycle of the disable write
+     - ``test_kc_chol.test_disable_at_dispatch``
+   * - A client that holds its 40 job tags while its records wait for the
+       first job
+     - ``test_kc_clients.test_tag_limit``
    * - Exactly one record per accepted descriptor, in ring order per client
      - The ring-order and ``HEAD`` checks of every test, the record counts of
        ``test_kc_clients`` (``test_descriptor_error`` and

@@ -21,8 +21,8 @@ PLANNED = (
     + ["reads_outstanding_16", "writes_outstanding_32", "r_interleaved"]
 )
 
-# cover properties of the RTL that must be hit, by label
-REQUIRED_RTL = ["sched_slot_reuse_next_cycle_c"]
+# cover properties of the RTL named in the test plan, printed with their counts
+NAMED_RTL = ["sched_slot_reuse_next_cycle_c"]
 
 COVER_LINE = re.compile(r"cover points hit: (.*)$")
 
@@ -78,6 +78,19 @@ def read_rtl_covers(path):
     for fields, count in read_records(path, ("user",)):
         counts[fields["o"]] += count
     return counts
+
+
+def read_unreachable(path):
+    """Each entry is: property | reason."""
+    entries = {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        name, _, reason = (part.strip() for part in text.partition("|"))
+        if not name or not reason:
+            sys.exit(f"{path}:{number}: expected 'property | reason'")
+        entries[name] = reason
+    return entries
 
 
 def read_exclusions(path):
@@ -215,6 +228,7 @@ def main():
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("runs", nargs="*", help="run folders with sim.log and results.xml")
     parser.add_argument("--exclusions", default=str(Path(__file__).with_name("exclusions.txt")))
+    parser.add_argument("--unreachable", default=str(Path(__file__).with_name("unreachable.txt")))
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed lines and branches")
     args = parser.parse_args()
@@ -253,25 +267,28 @@ def main():
         Path(args.missed).write_text("".join(f"{entry}\n" for entry in missed))
         print(f"{len(missed)} missed lines and branch arms listed in {args.missed}")
 
-    # rtl cover properties
+    # rtl cover properties, every one hit unless it is listed as unreachable
     rtl_counts = read_rtl_covers(args.data)
+    unreachable = read_unreachable(args.unreachable)
     if not rtl_counts:
         failures.append("no cover properties in the coverage data, the model needs --coverage-user")
     print("cover properties of the RTL:")
-    for name in REQUIRED_RTL:
+    for name in NAMED_RTL:
+        print(f"  {name:<40}{rtl_counts.get(name, 0):>8}")
         if name not in rtl_counts:
-            print(f"  {name:<40}{'absent':>8}")
             failures.append(f"cover property {name} is not in the coverage data")
-            continue
-        print(f"  {name:<40}{rtl_counts[name]:>8}")
-        if not rtl_counts[name]:
-            failures.append(f"cover property {name} never hit")
-    others = sorted(set(rtl_counts) - set(REQUIRED_RTL))
-    if others:
-        missed_others = [name for name in others if not rtl_counts[name]]
-        print(f"other cover properties: {len(others) - len(missed_others)} of {len(others)} hit")
-        if missed_others:
-            print("  never hit: " + ", ".join(missed_others))
+    missed_rtl = sorted(name for name in rtl_counts if not rtl_counts[name] and name not in unreachable)
+    hit = sum(1 for count in rtl_counts.values() if count)
+    print(f"  {hit} of {len(rtl_counts)} hit, {len(unreachable)} listed as unreachable")
+    for name in missed_rtl:
+        failures.append(f"cover property {name} never hit")
+    for name in sorted(unreachable):
+        if name not in rtl_counts:
+            failures.append(f"unreachable cover property {name} is not in the coverage data")
+        elif rtl_counts[name]:
+            failures.append(f"cover property {name} is listed as unreachable but was hit {rtl_counts[name]} times")
+        else:
+            print(f"  unreachable {name}: {unreachable[name]}")
 
     # env cover points
     counts = read_cover_points(args.runs)
