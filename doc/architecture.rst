@@ -77,8 +77,11 @@ Units
        port, transfer and result write ports with element masks, the
        reciprocal store
    * - ``kc_seq``
-     - Per-slot column scoreboard, weighted issue arbiter, pivot compare, scale
-       commands, line capture and writeback beats, slot release
+     - Per-slot column scoreboard, weighted issue arbiter, pivot compare, line
+       capture and writeback beats, slot release, with the sub-units
+       ``kc_seq_pass`` (issue passes of a reduced build), ``kc_seq_scale``
+       (pairing of roots with residuals, scale commands) and the checker
+       ``kc_seq_check``, which only simulation builds
    * - ``kc_dot_array``
      - Eight 16-lane dot units (fewer in a reduced build), residual buffer, 16
        scale lanes, pivot finish
