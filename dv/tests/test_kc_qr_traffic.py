@@ -1,0 +1,464 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import kc_model as km
+import kc_qr_model as qm
+from kc_env import BEAT, cycle_now, value_of
+from kc_measure import burst_pauses, figure
+from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, run_batch, run_together, setup, window_of
+from test_kc_clients import check_records_once, covered, spans
+from test_kc_qr_clients import SLVERR, DECERR, check_statuses, good_tasks, halt_and_resume
+
+DRAIN_LIMIT = 16384
+SLOT_BITS = 4
+
+# kc_qr_bind_t from its top bit down
+BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
+               ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
+
+
+def unpack(value, fields):
+    result = {}
+    for name, width in reversed(fields):
+        result[name] = value & ((1 << width) - 1)
+        value >>= width
+    return result
+
+
+class SlotProbe:
+    """Binds and job ends of the slots, sampled at every clock."""
+
+    def __init__(self, env):
+        self.env = env
+        scheduler = env.dut.u_kc_qr.u_sched
+        sequencer = env.dut.u_kc_qr.u_seq
+        self.bind_valid = scheduler.bind_valid_o
+        self.bind = scheduler.bind_o
+        self.end_valid = sequencer.job_end_valid_o
+        self.end = sequencer.job_end_o
+        width = sum(w for _, w in BIND_FIELDS)
+        env.check(len(self.bind.value) == width, f"bind_o is {len(self.bind.value)} bits, kc_qr_bind_t has {width}")
+        self.end_shift = len(self.end.value) - SLOT_BITS
+        self.held = {}
+        self.last = {}
+        self.jobs = []
+        self.reuses = []
+        self.same_cycle = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.rst_ni) != 1:
+                self.held.clear()
+                self.last.clear()
+                continue
+            now = cycle_now()
+
+            # a job end frees its slot before a bind in the same cycle is looked at
+            if value_of(self.end_valid) == 1:
+                slot = (value_of(self.end) or 0) >> self.end_shift
+                job = self.held.pop(slot, None)
+                if job is None:
+                    self.env.error(f"job end of slot {slot}, which holds no job")
+                else:
+                    job["end"] = now
+                    self.jobs.append(job)
+                    self.last[slot] = job
+
+            if value_of(self.bind_valid) == 1:
+                job = unpack(value_of(self.bind) or 0, BIND_FIELDS)
+                job["cycle"] = now
+                slot = job["slot"]
+                if slot in self.held:
+                    self.env.error(f"slot {slot} bound to client {job['client']} while client "
+                                   f"{self.held[slot]['client']} still holds it")
+                previous = self.last.get(slot)
+                if previous is not None and previous["end"] == now - 1:
+                    self.reuses.append((previous, job))
+                elif previous is not None and previous["end"] == now:
+                    self.same_cycle += 1
+                self.held[slot] = job
+
+    def of_client(self, client):
+        return [job for job in self.jobs if job["client"] == client]
+
+    def holding(self, client):
+        return [job for job in self.held.values() if job["client"] == client]
+
+
+async def traffic(dut, seed, count, ring_size=24, weights=None):
+    env, rng, clients = await setup(dut, seed, count, ring_size)
+    for client, weight in zip(clients, weights or ()):
+        await env.client_write(client.index, km.WEIGHT, weight, privileged=True)
+    return env, rng, clients, SlotProbe(env)
+
+
+async def finish(env, clients, label):
+    for client in clients:
+        await client.sync_head()
+        env.check(not client.pending, f"{label}: client {client.index} has {len(client.pending)} records missing")
+    await ClockCycles(env.dut.clk, 2)
+    for c in range(km.NUM_CLIENTS):
+        for offset in km.CLIENT_REGISTERS.values():
+            await env.read_reg(km.client_address(c, offset), label=f"{label} end: ")
+    check_records_once(env, clients)
+    conclude(env, label)
+
+
+def problem_of(rng, tag, rows, cols, opcode=None):
+    a, b = random_problem(rng, rows, cols)
+    return Task(a, b, int(rng.integers(0, 2)) if opcode is None else opcode, tag)
+
+
+def record_cycles(env, client):
+    return [event[0] for event in env.monitor.trace if event[1] == "aw" and event[2] == 1 + client.index]
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_traffic_mixed(dut):
+    env, rng, clients, probe = await traffic(dut, 1101, 4, weights=(3, 1, 7, 2))
+    memory = env.memory
+
+    # bursts of stalls on every channel, and slow reads in parts of each window
+    for index, channel in enumerate((memory.aw, memory.w, memory.b, memory.ar, memory.r)):
+        channel.set_pause_generator(burst_pauses(1101 * 8 + index, (1, 12 + 8 * index), (2, 40)))
+    for client in clients:
+        low, high = window_of(client.index)
+        for start in range(low, high, 0x800):
+            memory.delay_reads(start, start + 0x800, int(rng.integers(0, 250)))
+    memory.b_jitter = 50
+
+    # the corner sizes go to every client, at random places in its batch
+    batches = []
+    for client in clients:
+        base = 0xB000 + 0x100 * client.index
+        shapes = [(1, 1), (64, 8), (1, 8), (64, 1), (3, 7)]
+        shapes += [(int(rng.integers(1, 65)), int(rng.integers(1, 9))) for _ in range(27)]
+        order = rng.permutation(len(shapes))
+        tasks = [problem_of(rng, base + i, *shapes[k], opcode=i % 2) for i, k in enumerate(order)]
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    memory.clear_rules()
+
+    for client in clients:
+        opcodes = {job.desc.opcode for job, _ in client.results}
+        env.check(opcodes == {0, 1}, f"mixed: client {client.index} ran opcodes {opcodes}")
+    busy = {job["client"] for job in probe.jobs}
+    env.check(busy == set(range(4)), f"mixed: only clients {sorted(busy)} were bound to slots")
+    env.check(all(len(c.results) == 32 for c in clients), "mixed: records missing")
+    await finish(env, clients, "mixed")
+
+
+def cost_shares(env, clients, start, end):
+    """Each client's share of the m * n charged by the records issued in [start, end)."""
+    costs = []
+    for client in clients:
+        jobs = [job for job, _ in client.results]
+        cycles = record_cycles(env, client)
+        costs.append(sum(job.desc.rows * job.desc.cols for job, cycle in zip(jobs, cycles) if start <= cycle < end))
+    total = max(sum(costs), 1)
+    return [round(cost / total, 3) for cost in costs]
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_weight_change(dut):
+    env, rng, clients, probe = await traffic(dut, 1201, 4, ring_size=32)
+    env.monitor.trace = []
+    batches = [(c, [problem_of(rng, 0xC000 + 0x100 * c.index + i, int(rng.integers(16, 33)), int(rng.integers(4, 9)))
+                    for i in range(80)]) for c in clients]
+    run = cocotb.start_soon(run_together(env, batches))
+
+    async def wait_records(count):
+        target = sum(len(c.results) for c in clients) + count
+        while sum(len(c.results) for c in clients) < target:
+            await ClockCycles(dut.clk, 50)
+
+    # the heavy client moves while every client has jobs in flight
+    phases = []
+    await wait_records(12)
+    for weights in ((15, 1, 1, 1), (1, 1, 15, 1)):
+        in_flight = [len(c.pending) for c in clients]
+        env.check(min(in_flight) > 0, f"weights {weights}: jobs in flight {in_flight}")
+        for client, weight in zip(clients, weights):
+            await env.client_write(client.index, km.WEIGHT, weight, privileged=True)
+
+        # refused writes leave the weight alone
+        await env.client_write(1, km.WEIGHT, 0, privileged=True)
+        await env.client_write(1, km.WEIGHT, 16, privileged=True)
+        await env.client_write(1, km.WEIGHT, 9)
+        await env.client_read(1, km.WEIGHT)
+
+        # jobs bound under the old weights finish before the share is counted
+        await wait_records(16)
+        start = cycle_now()
+        await wait_records(40)
+        end = cycle_now()
+        backlog = [len(c.pending) for c in clients]
+        env.check(min(backlog) > 0, f"weights {weights}: a client ran dry in the measured span, {backlog}")
+        phases.append((weights, start, end))
+    for client in clients:
+        await env.client_write(client.index, km.WEIGHT, 1, privileged=True)
+    await run
+
+    for weights, start, end in phases:
+        shares = cost_shares(env, clients, start, end)
+        heavy = weights.index(15)
+        env.log.info(f"weights {weights}: cost shares {shares} over cycles {start} to {end}")
+        others = [share for c, share in enumerate(shares) if c != heavy]
+        env.check(shares[heavy] > max(others), f"weights {weights}: shares {shares}")
+    env.check(all(len(c.results) == 80 for c in clients), "weight change: records missing")
+    env.monitor.trace = None
+    await finish(env, clients, "weight change")
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_disable_drain(dut):
+    env, rng, clients, probe = await traffic(dut, 1301, 4)
+    victim = clients[3]
+    c = victim.index
+    await env.client_write(c, km.IRQ_ENABLE, km.IRQ_DRAINED)
+    env.monitor.trace = []
+    low, high = window_of(c)
+
+    def owned(kind, awid, address):
+        return awid == 1 + c or (address is not None and low <= address < high)
+
+    # three clients saturate the slots with large problems
+    loads = [cocotb.start_soon(run_batch(env, client, [problem_of(rng, 0xD000 + 0x100 * client.index + i,
+                                                                  int(rng.integers(32, 65)), 8) for i in range(40)],
+                                         STALL_BUDGET))
+             for client in clients[:3]]
+    for i in range(23):
+        victim.post(problem_of(rng, 0xD300 + i, int(rng.integers(17, 65)), int(rng.integers(4, 9))))
+    await victim.ring_doorbell()
+    while len(victim.results) < 3 or len(probe.holding(c)) < 2:
+        await ClockCycles(dut.clk, 10)
+        await victim.sync_head()
+
+    # disable, then wait for DRAINED on the irq line, which carries nothing else
+    holding = len(probe.holding(c))
+    disabled = cycle_now()
+    await env.client_write(c, km.CTRL, 0)
+    while not value_of(dut.irq) >> c & 1:
+        await RisingEdge(dut.clk)
+        if cycle_now() - disabled > 20 * DRAIN_LIMIT:
+            env.error("drain: client 3 did not drain")
+            break
+    drained = cycle_now()
+    env.model.became_drained(c)
+    saturated = [len(client.pending) for client in clients[:3]]
+    env.check(min(saturated) > 0, f"drain: a loading client ran dry before the drain, {saturated}")
+    env.check(not probe.holding(c), f"drain: DRAINED with {len(probe.holding(c))} jobs in slots")
+
+    # each job from the later of the disable and its bind to its job end
+    waits = spans(env.monitor.trace, owned)
+    nets = []
+    for job in probe.of_client(c):
+        if job["end"] < disabled:
+            continue
+        start = max(disabled, job["cycle"])
+        nets.append(job["end"] - start - covered(waits, start, job["end"]))
+    total = drained - disabled
+    net_total = total - covered(waits, disabled, drained)
+    env.log.info(f"drain: {holding} jobs in slots at the disable, {len(nets)} released after it, net cycles {nets}")
+    env.check(nets, "drain: no job of client 3 held a slot at the disable")
+    worst = max(nets, default=0)
+    figure("QR drain, longest job net of memory time", worst, f"<= {DRAIN_LIMIT}", "cycles")
+    figure("QR drain, whole drain", total, unit="cycles")
+    figure("QR drain, whole drain net of memory time", net_total, f"<= {DRAIN_LIMIT} x {len(nets)}", "cycles")
+    env.check(worst <= DRAIN_LIMIT, f"drain: a job held its slot {worst} cycles net of memory time")
+    env.check(net_total <= DRAIN_LIMIT * max(len(nets), 1), f"drain: {net_total} cycles net for {len(nets)} jobs")
+    env.monitor.trace = None
+
+    # nothing moves while drained
+    head = await victim.sync_head()
+    await ClockCycles(dut.clk, 1500)
+    env.check(await victim.sync_head() == head and victim.pending, f"drain: HEAD moved from {head} while drained")
+    for _, address, _, _ in victim.pending:
+        env.check(env.untouched(address, address + BEAT), f"drain: entry at 0x{address:08x} overwritten")
+    for offset in km.CLIENT_REGISTERS.values():
+        await env.read_reg(km.client_address(c, offset), label="drained: ")
+
+    await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_DRAINED)
+    await victim.enable()
+    await victim.collect(STALL_BUDGET)
+    for load in loads:
+        await load
+    env.check(len(victim.results) == 23, f"drain: {len(victim.results)} records of 23")
+    await finish(env, clients, "disable and drain")
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_traffic_read_error(dut):
+    env, rng, clients, probe = await traffic(dut, 1401, 4)
+    env.monitor.trace = []
+    victim = clients[1]
+
+    # a long problem fails in its second read of row 30, a short one in its only read of row 5
+    tasks = good_tasks(rng, 20, 0xE100, rows=(9, 65))
+    rules = []
+    expected = {}
+    for position, (m, n, row, skip, response, whole) in ((8, (48, 6, 30, 1, SLVERR, True)),
+                                                         (14, (12, 4, 5, 0, DECERR, False))):
+        task = problem_of(rng, 0xE180 + position, m, n)
+        task.read_error = True
+        base = victim.pin(task)
+        rules.append(env.memory.fail_reads(base + BEAT * row, base + BEAT * (row + 1), response, whole, 1, skip))
+        tasks.insert(position, task)
+        expected[task.tag] = qm.READ_ERR
+
+    hit = {}
+
+    async def first_hit():
+        while not rules[0]["hits"]:
+            await RisingEdge(dut.clk)
+        hit["cycle"] = cycle_now()
+
+    watch = cocotb.start_soon(first_hit())
+    others = [(client, good_tasks(rng, 20, 0xE000 + 0x100 * client.index)) for client in (clients[0], clients[2],
+                                                                                        clients[3])]
+    await run_together(env, [(victim, tasks)] + others)
+    watch.cancel()
+    env.memory.clear_rules()
+
+    check_statuses(env, clients, expected, "read error")
+    env.check(all(rule["hits"] for rule in rules), f"read error: rules hit {[len(r['hits']) for r in rules]}")
+    if "cycle" in hit:
+        for client, _ in others:
+            cycles = record_cycles(env, client)
+            before = sum(1 for cycle in cycles if cycle < hit["cycle"])
+            env.check(0 < before < len(cycles), f"read error: client {client.index} wrote {before} of "
+                      f"{len(cycles)} records before the error, so it was not running")
+    env.check(all(len(c.results) == 20 for c, _ in others), "read error: other clients' records missing")
+    env.monitor.trace = None
+    await finish(env, clients, "read error")
+
+
+async def ring_outside_window(env, client, rng):
+    """Window and ring writes refused while enabled, enable refused with the ring outside the window."""
+    c = client.index
+    label = f"ring window client {c}"
+    ring_end = client.ring.base + BEAT * client.ring.size
+
+    await run_batch(env, client, good_tasks(rng, 6, 0xF300), STALL_BUDGET)
+    for offset, value in ((km.WIN_LIMIT, ring_end - BEAT), (km.WIN_BASE, client.win_base + BEAT),
+                          (km.RING_BASE, client.ring.base + BEAT)):
+        refused = await env.client_write(c, offset, value, privileged=True)
+        env.check(refused, f"{label}: write 0x{offset:02x} accepted while enabled")
+    await client.disable()
+
+    # work is posted first, so a fetch after the refused enable would show
+    for task in good_tasks(rng, 4, 0xF310):
+        client.post(task)
+    await client.ring_doorbell()
+    fetched = len([e for e in env.monitor.trace if e[1] == "ar" and client.ring.base <= e[3] < ring_end])
+    for offset, value, window in ((km.WIN_LIMIT, ring_end - BEAT, (client.win_base, ring_end - BEAT)),
+                                  (km.WIN_BASE, client.win_base + BEAT, (client.win_base + BEAT, client.win_limit))):
+        await env.client_write(c, offset, value, privileged=True)
+        env.windows[c] = window
+        refused = await env.client_write(c, km.CTRL, 1)
+        env.check(refused, f"{label}: enable accepted with window {window[0]:08x} to {window[1]:08x}")
+        await ClockCycles(env.dut.clk, 300)
+        await env.client_read(c, km.STATUS)
+        await env.client_write(c, km.WIN_BASE, client.win_base, privileged=True)
+        await env.client_write(c, km.WIN_LIMIT, client.win_limit, privileged=True)
+        env.windows[c] = (client.win_base, client.win_limit)
+    now = len([e for e in env.monitor.trace if e[1] == "ar" and client.ring.base <= e[3] < ring_end])
+    env.check(now == fetched, f"{label}: {now - fetched} descriptor reads while the enable was refused")
+    head = client.head
+    env.check(await client.sync_head() == head and len(client.pending) == 4, f"{label}: HEAD moved from {head}")
+
+    await client.enable()
+    await client.collect(STALL_BUDGET)
+    env.check(not client.pending, f"{label}: records missing after the enable")
+
+
+def failed_fetch(env, client, index, response):
+    """Fail the descriptor read of one entry, and give the call that names the first entry of that read."""
+    address = client.ring.entry_address(index)
+    rule = env.memory.fail_reads(address, address + BEAT, response)
+
+    def first_entry():
+        hits = rule["hits"]
+        env.check(len(hits) == 1, f"client {client.index}: descriptor read failed {len(hits)} times")
+        return (hits[0] - client.ring.base) // BEAT if hits else 0
+
+    return first_entry
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_halts(dut):
+    env, rng, clients, probe = await traffic(dut, 1501, 4)
+    env.monitor.trace = []
+    for c in (1, 2):
+        await env.client_write(c, km.IRQ_ENABLE, km.IRQ_ERROR)
+
+    # client 1 loses record 5, client 2 the descriptor read of entry 13
+    record = clients[1].ring.entry_address(5)
+    env.memory.fail_writes(record, record + BEAT, SLVERR, awid=2, count=1)
+    first_of_failed_read = failed_fetch(env, clients[2], 13, DECERR)
+
+    async def halt_then_clean(client, cause, fail_index, label):
+        tags = 0xF000 + 0x100 * client.index
+        await halt_and_resume(env, client, good_tasks(rng, 20, tags), cause, fail_index, label)
+        await run_batch(env, client, good_tasks(rng, 12, tags + 0x80), STALL_BUDGET)
+        env.check((await env.client_read(client.index, km.STATUS)) & 0x34 == 0, f"{label}: HALTED after the clean batch")
+
+    background = cocotb.start_soon(run_batch(env, clients[0], good_tasks(rng, 40, 0xF000), STALL_BUDGET))
+    runs = [
+        cocotb.start_soon(halt_then_clean(clients[1], km.HALT_RECORD_WRITE, lambda: 5, "record error")),
+        cocotb.start_soon(halt_then_clean(clients[2], km.HALT_DESC_READ, first_of_failed_read, "descriptor error")),
+        cocotb.start_soon(ring_outside_window(env, clients[3], rng)),
+    ]
+    for run in runs + [background]:
+        await run
+    env.memory.clear_rules()
+    env.check(all(len(c.results) == 32 for c in clients[1:3]), "halts: records missing")
+    env.monitor.trace = None
+    await finish(env, clients, "halts")
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_slot_reuse(dut):
+    env, rng, clients, probe = await traffic(dut, 1601, 4, ring_size=32)
+
+    # two clients hold slots with long problems, two post short ones with m < n
+    batches = []
+    for client in clients[:2]:
+        batches.append((client, [problem_of(rng, 0xA000 + 0x100 * client.index + i, int(rng.integers(24, 65)), 8)
+                                 for i in range(30)]))
+    for client in clients[2:]:
+        tasks = []
+        for i in range(60):
+            n = int(rng.integers(2, 9))
+            m = int(rng.integers(1, n)) if i % 4 else int(rng.integers(1, 9))
+            tasks.append(problem_of(rng, 0xA000 + 0x100 * client.index + i, m, n))
+        batches.append((client, tasks))
+    await run_together(env, batches)
+
+    # returned rows of every m < n problem, from memory against the specification
+    short = 0
+    for client in clients[2:]:
+        for job, record in ((job, qm.decode_record(seen)) for job, seen in client.results):
+            m, n = job.desc.rows, job.desc.cols
+            if m >= n:
+                continue
+            short += 1
+            env.check(record["status"] == qm.RANK_DEF, f"tag 0x{job.desc.user_tag:04x} {m}x{n}: "
+                      f"{qm.describe_record(record)}")
+            zero_rows = sum(1 for j in range(n) if not any(env.memory.read(job.desc.r_addr + BEAT * j, BEAT)))
+            env.check(zero_rows >= n - m, f"tag 0x{job.desc.user_tag:04x} {m}x{n}: {zero_rows} zero R rows")
+
+    # reuse the cycle after a job end, across clients, and by an m < n problem
+    crossing = [(old, new) for old, new in probe.reuses if old["client"] != new["client"]]
+    short_after_long = [(old, new) for old, new in crossing if new["rows"] < new["cols"] and old["cols"] > new["rows"]]
+    env.log.info(f"slot reuse: {len(probe.reuses)} binds the cycle after a job end, {len(crossing)} across "
+                 f"clients, {len(short_after_long)} of an m < n problem after a wider one of another client, "
+                 f"{probe.same_cycle} in the cycle of the end, {short} m < n problems, {len(probe.jobs)} jobs")
+    env.check(probe.reuses, "slot reuse: no slot was bound the cycle after its job end")
+    env.check(short_after_long, "slot reuse: no m < n problem took a slot the cycle after another client's job")
+    env.check(len(probe.jobs) == sum(len(c.results) for c in clients), f"slot reuse: {len(probe.jobs)} job ends "
+              f"for {sum(len(c.results) for c in clients)} records")
+    await finish(env, clients, "slot reuse")
