@@ -10,6 +10,8 @@ from test_kc_clients import check_records_once, covered, spans
 from test_kc_qr_clients import SLVERR, DECERR, check_statuses, good_tasks, halt_and_resume
 
 DRAIN_LIMIT = 16384
+JOBS = 130
+SPANS = 3
 SLOT_BITS = 4
 
 # kc_qr_bind_t from its top bit down
@@ -95,11 +97,18 @@ async def traffic(dut, seed, count, ring_size=24, weights=None):
     return env, rng, clients, SlotProbe(env)
 
 
-async def finish(env, clients, label):
+async def finish(env, probe, clients, label):
     for client in clients:
         await client.sync_head()
         env.check(not client.pending, f"{label}: client {client.index} has {len(client.pending)} records missing")
     await ClockCycles(env.dut.clk, 2)
+
+    # every record of these tests comes from a job that held a slot
+    for client in clients:
+        ended = len(probe.of_client(client.index))
+        env.check(ended == len(client.results), f"{label}: client {client.index} has {ended} job ends for "
+                  f"{len(client.results)} records")
+    env.check(not probe.held, f"{label}: slots {sorted(probe.held)} still held at the end")
     for c in range(km.NUM_CLIENTS):
         for offset in km.CLIENT_REGISTERS.values():
             await env.read_reg(km.client_address(c, offset), label=f"{label} end: ")
@@ -148,7 +157,7 @@ async def test_qr_traffic_mixed(dut):
     busy = {job["client"] for job in probe.jobs}
     env.check(busy == set(range(4)), f"mixed: only clients {sorted(busy)} were bound to slots")
     env.check(all(len(c.results) == 32 for c in clients), "mixed: records missing")
-    await finish(env, clients, "mixed")
+    await finish(env, probe, clients, "mixed")
 
 
 def cost_shares(env, clients, start, end):
@@ -167,7 +176,7 @@ async def test_qr_traffic_weight_change(dut):
     env, rng, clients, probe = await traffic(dut, 1201, 4, ring_size=32)
     env.monitor.trace = []
     batches = [(c, [problem_of(rng, 0xC000 + 0x100 * c.index + i, int(rng.integers(16, 33)), int(rng.integers(4, 9)))
-                    for i in range(80)]) for c in clients]
+                    for i in range(JOBS)]) for c in clients]
     run = cocotb.start_soon(run_together(env, batches))
 
     async def wait_records(count):
@@ -190,27 +199,31 @@ async def test_qr_traffic_weight_change(dut):
         await env.client_write(1, km.WEIGHT, 9)
         await env.client_read(1, km.WEIGHT)
 
-        # jobs bound under the old weights finish before the share is counted
-        await wait_records(16)
-        start = cycle_now()
-        await wait_records(40)
-        end = cycle_now()
+        # the round that was running keeps the old weights, and its length is not
+        # specified, so the share is counted in spans of 40 records and the last one judged
+        changed = cycle_now()
+        windows = []
+        for _ in range(SPANS):
+            start = cycle_now()
+            await wait_records(40)
+            windows.append((start, cycle_now()))
         backlog = [len(c.pending) for c in clients]
-        env.check(min(backlog) > 0, f"weights {weights}: a client ran dry in the measured span, {backlog}")
-        phases.append((weights, start, end))
+        env.check(min(backlog) > 0, f"weights {weights}: a client ran dry in the measured spans, {backlog}")
+        phases.append((weights, changed, windows))
     for client in clients:
         await env.client_write(client.index, km.WEIGHT, 1, privileged=True)
     await run
 
-    for weights, start, end in phases:
-        shares = cost_shares(env, clients, start, end)
+    for weights, changed, windows in phases:
         heavy = weights.index(15)
-        env.log.info(f"weights {weights}: cost shares {shares} over cycles {start} to {end}")
+        for start, end in windows:
+            shares = cost_shares(env, clients, start, end)
+            env.log.info(f"weights {weights} from cycle {changed}: cost shares {shares} in cycles {start} to {end}")
         others = [share for c, share in enumerate(shares) if c != heavy]
-        env.check(shares[heavy] > max(others), f"weights {weights}: shares {shares}")
-    env.check(all(len(c.results) == 80 for c in clients), "weight change: records missing")
+        env.check(shares[heavy] > max(others), f"weights {weights}: shares {shares} in cycles {start} to {end}")
+    env.check(all(len(c.results) == JOBS for c in clients), "weight change: records missing")
     env.monitor.trace = None
-    await finish(env, clients, "weight change")
+    await finish(env, probe, clients, "weight change")
 
 
 @cocotb.test(timeout_time=60000, timeout_unit="us")
@@ -225,17 +238,18 @@ async def test_qr_traffic_disable_drain(dut):
     def owned(kind, awid, address):
         return awid == 1 + c or (address is not None and low <= address < high)
 
-    # three clients saturate the slots with large problems
+    # client 3 fills most slots before the other three arrive and saturate the rest
+    for i in range(23):
+        victim.post(problem_of(rng, 0xD300 + i, int(rng.integers(40, 65)), int(rng.integers(6, 9))))
+    await victim.ring_doorbell()
+    while len(probe.holding(c)) < 10:
+        await ClockCycles(dut.clk, 10)
     loads = [cocotb.start_soon(run_batch(env, client, [problem_of(rng, 0xD000 + 0x100 * client.index + i,
-                                                                  int(rng.integers(32, 65)), 8) for i in range(40)],
+                                                                  int(rng.integers(32, 65)), 8) for i in range(30)],
                                          STALL_BUDGET))
              for client in clients[:3]]
-    for i in range(23):
-        victim.post(problem_of(rng, 0xD300 + i, int(rng.integers(17, 65)), int(rng.integers(4, 9))))
-    await victim.ring_doorbell()
-    while len(victim.results) < 3 or len(probe.holding(c)) < 2:
+    while min(len(probe.holding(other.index)) for other in clients[:3]) < 1:
         await ClockCycles(dut.clk, 10)
-        await victim.sync_head()
 
     # disable, then wait for DRAINED on the irq line, which carries nothing else
     holding = len(probe.holding(c))
@@ -287,7 +301,7 @@ async def test_qr_traffic_disable_drain(dut):
     for load in loads:
         await load
     env.check(len(victim.results) == 23, f"drain: {len(victim.results)} records of 23")
-    await finish(env, clients, "disable and drain")
+    await finish(env, probe, clients, "disable and drain")
 
 
 @cocotb.test(timeout_time=40000, timeout_unit="us")
@@ -296,12 +310,13 @@ async def test_qr_traffic_read_error(dut):
     env.monitor.trace = []
     victim = clients[1]
 
-    # a long problem fails in its second read of row 30, a short one in its only read of row 5
+    # second reads of rows 30 and 63 fail while their problems rotate, a short problem fails in its only read
     tasks = good_tasks(rng, 20, 0xE100, rows=(9, 65))
     rules = []
     expected = {}
     for position, (m, n, row, skip, response, whole) in ((8, (48, 6, 30, 1, SLVERR, True)),
-                                                         (14, (12, 4, 5, 0, DECERR, False))):
+                                                         (14, (12, 4, 5, 0, DECERR, False)),
+                                                         (18, (64, 8, 63, 1, SLVERR, False))):
         task = problem_of(rng, 0xE180 + position, m, n)
         task.read_error = True
         base = victim.pin(task)
@@ -333,7 +348,7 @@ async def test_qr_traffic_read_error(dut):
                       f"{len(cycles)} records before the error, so it was not running")
     env.check(all(len(c.results) == 20 for c, _ in others), "read error: other clients' records missing")
     env.monitor.trace = None
-    await finish(env, clients, "read error")
+    await finish(env, probe, clients, "read error")
 
 
 async def ring_outside_window(env, client, rng):
@@ -417,7 +432,7 @@ async def test_qr_traffic_halts(dut):
     env.memory.clear_rules()
     env.check(all(len(c.results) == 32 for c in clients[1:3]), "halts: records missing")
     env.monitor.trace = None
-    await finish(env, clients, "halts")
+    await finish(env, probe, clients, "halts")
 
 
 @cocotb.test(timeout_time=60000, timeout_unit="us")
@@ -459,6 +474,16 @@ async def test_qr_traffic_slot_reuse(dut):
                  f"{probe.same_cycle} in the cycle of the end, {short} m < n problems, {len(probe.jobs)} jobs")
     env.check(probe.reuses, "slot reuse: no slot was bound the cycle after its job end")
     env.check(short_after_long, "slot reuse: no m < n problem took a slot the cycle after another client's job")
-    env.check(len(probe.jobs) == sum(len(c.results) for c in clients), f"slot reuse: {len(probe.jobs)} job ends "
-              f"for {sum(len(c.results) for c in clients)} records")
-    await finish(env, clients, "slot reuse")
+
+    # the short problems that took such a slot, by their rows address
+    jobs = {(c.index, job.desc.a_addr): job for c in clients[2:] for job, _ in c.results}
+    for _, new in short_after_long:
+        job = jobs[(new["client"], new["a_addr"])]
+        rows = [env.memory.read(job.desc.r_addr + BEAT * j, BEAT) for j in range(job.desc.cols)]
+        for j, loaded in enumerate(job.problem.loaded):
+            env.check(loaded or not any(rows[j]), f"tag 0x{job.desc.user_tag:04x}: empty R row {j} not zero")
+    figure("QR slot bound the cycle after its job end", len(probe.reuses), unit="binds")
+    figure("QR slot of one client bound the cycle after another client's job end", len(crossing), unit="binds")
+    figure("QR m < n problem bound the cycle after a wider job of another client", len(short_after_long),
+           unit="binds")
+    await finish(env, probe, clients, "slot reuse")
