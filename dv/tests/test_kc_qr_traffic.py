@@ -13,6 +13,7 @@ DRAIN_LIMIT = 16384
 JOBS = 130
 SPANS = 3
 SLOT_BITS = 4
+HALT_BITS = 0x34
 
 # kc_qr_bind_t from its top bit down
 BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
@@ -330,6 +331,8 @@ async def test_qr_traffic_read_error(dut):
         while not rules[0]["hits"]:
             await RisingEdge(dut.clk)
         hit["cycle"] = cycle_now()
+        hit["pending"] = [len(client.pending) for client in clients]
+        hit["slots"] = [len(probe.holding(client.index)) for client in clients]
 
     watch = cocotb.start_soon(first_hit())
     others = [(client, good_tasks(rng, 20, 0xE000 + 0x100 * client.index)) for client in (clients[0], clients[2],
@@ -341,11 +344,11 @@ async def test_qr_traffic_read_error(dut):
     check_statuses(env, clients, expected, "read error")
     env.check(all(rule["hits"] for rule in rules), f"read error: rules hit {[len(r['hits']) for r in rules]}")
     if "cycle" in hit:
+        env.log.info(f"read error at cycle {hit['cycle']}: jobs posted {hit['pending']}, slots held {hit['slots']}")
         for client, _ in others:
-            cycles = record_cycles(env, client)
-            before = sum(1 for cycle in cycles if cycle < hit["cycle"])
-            env.check(0 < before < len(cycles), f"read error: client {client.index} wrote {before} of "
-                      f"{len(cycles)} records before the error, so it was not running")
+            after = sum(1 for cycle in record_cycles(env, client) if cycle > hit["cycle"])
+            env.check(hit["pending"][client.index] and after, f"read error: client {client.index} had "
+                      f"{hit['pending'][client.index]} jobs posted and wrote {after} records after the error")
     env.check(all(len(c.results) == 20 for c, _ in others), "read error: other clients' records missing")
     env.monitor.trace = None
     await finish(env, probe, clients, "read error")
@@ -419,7 +422,8 @@ async def test_qr_traffic_halts(dut):
         tags = 0xF000 + 0x100 * client.index
         await halt_and_resume(env, client, good_tasks(rng, 20, tags), cause, fail_index, label)
         await run_batch(env, client, good_tasks(rng, 12, tags + 0x80), STALL_BUDGET)
-        env.check((await env.client_read(client.index, km.STATUS)) & 0x34 == 0, f"{label}: HALTED after the clean batch")
+        status = await env.client_read(client.index, km.STATUS)
+        env.check(status & HALT_BITS == 0, f"{label}: STATUS 0x{status:x} after the clean batch")
 
     background = cocotb.start_soon(run_batch(env, clients[0], good_tasks(rng, 40, 0xF000), STALL_BUDGET))
     runs = [
@@ -439,11 +443,21 @@ async def test_qr_traffic_halts(dut):
 async def test_qr_traffic_slot_reuse(dut):
     env, rng, clients, probe = await traffic(dut, 1601, 4, ring_size=32)
 
-    # two clients hold slots with long problems, two post short ones with m < n
+    # long problems on two clients, m < n on the other two
+    # the long ones stay below 57 rows, so that the arena never wraps over the pinned rows of a later one
     batches = []
     for client in clients[:2]:
-        batches.append((client, [problem_of(rng, 0xA000 + 0x100 * client.index + i, int(rng.integers(24, 65)), 8)
+        batches.append((client, [problem_of(rng, 0xA000 + 0x100 * client.index + i, int(rng.integers(24, 57)), 8)
                                  for i in range(30)]))
+
+    # some long problems of client 0 fail in the second read of their last row, mid-rotation
+    failed = {}
+    for task in batches[0][1][2::5]:
+        task.read_error = True
+        base = clients[0].pin(task)
+        last = base + BEAT * (task.rows - 1)
+        env.memory.fail_reads(last, last + BEAT, SLVERR, False, 1, 1)
+        failed[base] = task.tag
     for client in clients[2:]:
         tasks = []
         for i in range(60):
@@ -452,6 +466,8 @@ async def test_qr_traffic_slot_reuse(dut):
             tasks.append(problem_of(rng, 0xA000 + 0x100 * client.index + i, m, n))
         batches.append((client, tasks))
     await run_together(env, batches)
+    env.memory.clear_rules()
+    check_statuses(env, clients, dict.fromkeys(failed.values(), qm.READ_ERR), "slot reuse")
 
     # returned rows of every m < n problem, from memory against the specification
     short = 0
@@ -469,15 +485,19 @@ async def test_qr_traffic_slot_reuse(dut):
     # reuse the cycle after a job end, across clients, and by an m < n problem
     crossing = [(old, new) for old, new in probe.reuses if old["client"] != new["client"]]
     short_after_long = [(old, new) for old, new in crossing if new["rows"] < new["cols"] and old["cols"] > new["rows"]]
+    after_error = [(old, new) for old, new in probe.reuses if old["client"] == 0 and old["a_addr"] in failed]
     env.log.info(f"slot reuse: {len(probe.reuses)} binds the cycle after a job end, {len(crossing)} across "
                  f"clients, {len(short_after_long)} of an m < n problem after a wider one of another client, "
-                 f"{probe.same_cycle} in the cycle of the end, {short} m < n problems, {len(probe.jobs)} jobs")
+                 f"{probe.same_cycle} in the cycle of the end, {len(after_error)} after a read error "
+                 f"({sum(new['rows'] < new['cols'] for _, new in after_error)} of them m < n), {short} m < n problems, "
+                 f"{len(probe.jobs)} jobs")
     env.check(probe.reuses, "slot reuse: no slot was bound the cycle after its job end")
     env.check(short_after_long, "slot reuse: no m < n problem took a slot the cycle after another client's job")
+    env.check(after_error, "slot reuse: no slot was bound the cycle after a read error ended its job")
 
     # the short problems that took such a slot, by their rows address
     jobs = {(c.index, job.desc.a_addr): job for c in clients[2:] for job, _ in c.results}
-    for _, new in short_after_long:
+    for _, new in short_after_long + [(old, new) for old, new in after_error if new["client"] >= 2]:
         job = jobs[(new["client"], new["a_addr"])]
         rows = [env.memory.read(job.desc.r_addr + BEAT * j, BEAT) for j in range(job.desc.cols)]
         for j, loaded in enumerate(job.problem.loaded):
