@@ -17,6 +17,13 @@ ISSUE_SLOT = 13
 SLOT_MASK = 0xF
 CLIENT_MASK = 0x3
 
+# field offsets of kc_qr_issue_t and kc_qr_bind_t
+QR_ISSUE_BITS = 27
+QR_ISSUE_SLOT = 19
+QR_BIND_BITS = 138
+QR_BIND_SLOT = 134
+QR_BIND_CLIENT = 127
+
 COMPACT_RING_AREA = 0x2000
 COMPACT_STRIDE = 0x280
 COMPACT_L_OFFSET = 0x120
@@ -110,12 +117,42 @@ class Handles:
             setattr(self, name, getattr(parent, name))
 
 
+class Points:
+    """Issue and slot-start nets of a block, with the lowest bit of the slot and client fields."""
+
+    def __init__(self, issue_valid, issue, issue_slot, start_valid, start_ready, start, start_slot, start_client):
+        self.issue_valid = issue_valid
+        self.issue = issue
+        self.issue_slot = issue_slot
+        self.start_valid = start_valid
+        self.start_ready = start_ready
+        self.start = start
+        self.start_slot = start_slot
+        self.start_client = start_client
+
+
+def chol_points(core):
+    return Points(core.issue_valid, core.issue, ISSUE_SLOT, core.slot_start_valid, core.slot_start_ready,
+                  core.slot_start, SLOT_START_SLOT, SLOT_START_CLIENT)
+
+
+def qr_points(core):
+    """The sequencer's registered issue and the scheduler's bind pulse, which has no ready."""
+    sequencer, scheduler = core.u_seq, core.u_sched
+    for handle, width in ((sequencer.issue_o, QR_ISSUE_BITS), (scheduler.bind_o, QR_BIND_BITS)):
+        if len(handle) != width:
+            raise ValueError(f"{handle._path} has {len(handle)} bits, the probe expects {width}")
+    return Points(sequencer.issue_valid_o, sequencer.issue_o, QR_ISSUE_SLOT, scheduler.bind_valid_o, None,
+                  scheduler.bind_o, QR_BIND_SLOT, QR_BIND_CLIENT)
+
+
 class Probe:
-    def __init__(self, env, units=True):
+    def __init__(self, env, units=True, points=None):
         self.env = env
         self.units = units
         self.dut = env.dut
-        self.core = env.dut.u_kc_chol
+        self.core = env.dut.u_kc_chol if units or points is None else None
+        self.points = points or chol_points(self.core)
         self.series = {name: Series() for name in ("rd", "scale", "root", "issue", "r", "w", "w_stall", "aw")}
         self.slot_client = {}
         self.issues = [Series() for _ in range(km.NUM_CLIENTS)]
@@ -148,8 +185,8 @@ class Probe:
                       "m_axi_awready", "m_axi_awid", "m_axi_awaddr", "m_axi_wvalid", "m_axi_wready",
                       "m_axi_bvalid", "m_axi_bready", "s_apb_psel", "s_apb_penable", "s_apb_pready",
                       "s_apb_pwrite", "s_apb_pslverr", "s_apb_paddr", "s_apb_pwdata")
-        core = Handles(self.core, "rd_valid", "scale_valid", "root_req_valid", "issue_valid", "issue",
-                       "slot_start_valid", "slot_start_ready", "slot_start")
+        core = Handles(self.core, "rd_valid", "scale_valid", "root_req_valid") if self.units else None
+        points = self.points
         edge = RisingEdge(self.dut.clk)
         while True:
             await edge
@@ -166,18 +203,18 @@ class Probe:
                     series["scale"].add(now)
                 if bit(core.root_req_valid):
                     series["root"].add(now)
-            if bit(core.issue_valid):
+            if bit(points.issue_valid):
                 series["issue"].add(now)
-                slot = (value_of(core.issue) or 0) >> ISSUE_SLOT & SLOT_MASK
+                slot = (value_of(points.issue) or 0) >> points.issue_slot & SLOT_MASK
                 client = self.slot_client.get(slot)
                 if client is None:
                     self.env.error(f"issue of slot {slot} that never started")
                 else:
                     self.issues[client].add(now)
-            if bit(core.slot_start_valid) and bit(core.slot_start_ready):
-                packed = value_of(core.slot_start) or 0
-                client = packed >> SLOT_START_CLIENT & CLIENT_MASK
-                self.slot_client[packed >> SLOT_START_SLOT & SLOT_MASK] = client
+            if bit(points.start_valid) and (points.start_ready is None or bit(points.start_ready)):
+                packed = value_of(points.start) or 0
+                client = packed >> points.start_client & CLIENT_MASK
+                self.slot_client[packed >> points.start_slot & SLOT_MASK] = client
                 self.starts[client].add(now)
 
             # axi handshakes
@@ -277,7 +314,8 @@ class Feeder:
         for job, seen in client.results[self.seen[client.index]:]:
             if self.on_retire is not None:
                 self.on_retire(client, job, seen)
-            self.pool.release(job.desc.a_addr)
+            if self.pool is not None:
+                self.pool.release(job.desc.a_addr)
         self.seen[client.index] = len(client.results)
 
     async def top_up(self, client, source):
