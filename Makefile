@@ -20,6 +20,7 @@ include tools/tools.mk
 -include dv/mutants/mutants.mk
 -include dv/tests/soak.mk
 -include dv/tests/qr.mk
+-include dv/tests/qr_targets.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
 	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency \

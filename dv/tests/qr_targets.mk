@@ -1,0 +1,28 @@
+# measured targets of the QR engine, each one test of its module
+
+.PHONY: qr-perf-batch qr-latency qr-fairness qr-accuracy
+
+# module $(1) on the QR testbench in build folder $(2), the test named by QR_TEST, with its figures
+define qr_target
+$(call sim_cocotb,$(BUILD)/$(2),$(QR_TB_F),kc_qr_tb,$(1),$(CURDIR)/dv/tests:$(CURDIR)/dv/model)
+@grep -h "FIGURE\|miss:" $(BUILD)/$(2)/sim.log | sed 's/.*\(FIGURE\|miss:\)/\1/' || true
+$(VENV_PY) dv/check_results.py $(BUILD)/$(2)/results.xml
+endef
+
+qr-perf-batch qr-latency qr-fairness qr-accuracy: EXTRA_ENV = COCOTB_TEST_FILTER=$(QR_TEST)
+
+qr-perf-batch: QR_TEST = test_qr_batch_throughput
+qr-perf-batch: venv
+	$(call qr_target,test_kc_qr_perf,qr_perf_batch)
+
+qr-latency: QR_TEST = test_qr_idle_client_latency
+qr-latency: venv
+	$(call qr_target,test_kc_qr_perf,qr_latency)
+
+qr-fairness: QR_TEST = test_qr_weighted_issue_share
+qr-fairness: venv
+	$(call qr_target,test_kc_qr_perf,qr_fairness)
+
+qr-accuracy: QR_TEST = test_qr_random_accuracy
+qr-accuracy: venv
+	$(call qr_target,test_kc_qr_accuracy,qr_accuracy)
