@@ -1,0 +1,209 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now
+from kc_measure import Feeder, Probe, figure, qr_points, set_weight, steady_memory
+from kc_qr_env import STALL_BUDGET, QrClient, Task, conclude, random_problem, start_env
+
+ROWS, COLS = 32, 8
+
+BATCH = 64
+BATCH_RING = 128
+BATCH_TARGET = 24000
+SPARE_RING = 16
+
+LOAD_RING, IDLE_RING = 16, 4
+PHASES, PHASE_STEP = 12, 89
+LATENCY_BOUND = 1.5
+WARM_UP = 4000
+
+WEIGHTS = (4, 2, 1, 1)
+SHARE_RING = 24
+WINDOW = 20000
+SHARE_BOUNDS = (0.95, 1.05)
+
+
+async def probed_env(dut, seed):
+    env = await start_env(dut, seed)
+    steady_memory(env)
+    return env, Probe(env, units=False, points=qr_points(dut.u_kc_qr))
+
+
+async def enable(env, clients):
+    for client in clients:
+        await client.configure()
+    env.restrict_traffic()
+
+
+def shaped_tasks(rng, tag, opcode=1, rows=ROWS, cols=COLS):
+    """Endless source of problems of one shape, or of random shapes when rows and cols are ranges."""
+    count = [0]
+
+    def make():
+        m = rows if isinstance(rows, int) else int(rng.integers(*rows))
+        n = cols if isinstance(cols, int) else int(rng.integers(*cols))
+        a, b = random_problem(rng, m, n)
+        task = Task(a, b, opcode if opcode is not None else int(rng.integers(0, 2)), (tag + count[0]) & 0xFFFF)
+        count[0] += 1
+        make.shapes.append((m, n))
+        return task
+
+    make.shapes = []
+    return make
+
+
+def issue_rate(probe, start, end):
+    return f"{100 * probe.count('issue', start, end) / max(end - start, 1):.1f} % of cycles"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_batch_throughput(dut):
+    env, probe = await probed_env(dut, 1101)
+    rng = env.rng
+
+    # client 0 submits, the other three sit enabled on small windows at the top
+    spare = BEAT * SPARE_RING
+    top = MEM_BASE + MEM_SIZE
+    submitter = QrClient(env, 0, BATCH_RING, window=(MEM_BASE, top - 3 * spare))
+    submitter.arena_start = submitter.next_free = MEM_BASE + BEAT * BATCH_RING
+    idle = [QrClient(env, c, SPARE_RING, window=(top - (4 - c) * spare, top - (3 - c) * spare)) for c in (1, 2, 3)]
+    await enable(env, [submitter] + idle)
+
+    # whole batch behind one doorbell
+    source = shaped_tasks(rng, 0xB000)
+    for _ in range(BATCH):
+        submitter.post(source())
+    await submitter.ring_doorbell()
+    await ClockCycles(dut.clk, 1)
+    start = probe.last_tail_write(0)
+    await submitter.collect(STALL_BUDGET)
+    env.check(len(submitter.results) == BATCH, f"{len(submitter.results)} of {BATCH} records retired")
+
+    last = probe.record_cycle(0, submitter.ring.entry_address(BATCH - 1), start or 0)
+    env.check(start is not None and last is not None, "doorbell or last record not seen on the bus")
+    if start is not None and last is not None:
+        cycles = last - start
+        figure("QR batch cycles", cycles, f"<= {BATCH_TARGET}", "cycles")
+        binds = probe.starts[0].cycles
+        issues = probe.series["issue"].cycles
+        figure("QR batch issue rate", issue_rate(probe, start, last + 1))
+        figure("QR batch issues per problem", f"{probe.count('issue', start, last + 1) / BATCH:.1f}")
+        figure("QR batch W channel utilisation", f"{100 * probe.utilisation('w', start, last + 1):.1f} %")
+        env.log.info(f"batch timeline from the doorbell: first bind {binds[0] - start}, last bind "
+                     f"{binds[-1] - start}, last issue {issues[-1] - start}, last record {cycles}")
+        env.check(cycles <= BATCH_TARGET, f"{BATCH} problems of {ROWS} x {COLS} took {cycles} cycles, "
+                  f"target {BATCH_TARGET}")
+    conclude(env, "batch")
+
+
+async def timed_job(env, probe, client, task):
+    """Cycles from the TAIL write to the record's data beat, with the record retired and checked."""
+    client.post(task)
+    record_address = client.pending[-1][1]
+    await client.ring_doorbell()
+    await ClockCycles(env.dut.clk, 1)
+    rung = probe.last_tail_write(client.index)
+    if rung is None:
+        env.error(f"tag 0x{task.tag:04x}: doorbell not seen")
+        return None
+
+    # records are polled, so the bus cycle is looked up once HEAD has passed
+    if not await client.collect(STALL_BUDGET):
+        return None
+    written = probe.record_cycle(client.index, record_address, rung)
+    env.check(written is not None, f"tag 0x{task.tag:04x}: record beat not seen")
+    return None if written is None else written - rung
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_idle_client_latency(dut):
+    env, probe = await probed_env(dut, 1201)
+    rng = env.rng
+    loaded = [QrClient(env, c, LOAD_RING) for c in range(3)]
+    idle = QrClient(env, 3, IDLE_RING)
+    await enable(env, loaded + [idle])
+    a, b = random_problem(rng, ROWS, COLS)
+    tags = iter(range(0xE000, 0xF000))
+
+    # same problem on an empty engine
+    reference = await timed_job(env, probe, idle, Task(a, b, 1, next(tags)))
+    env.check(reference is not None, "idle-engine latency not measured")
+    reference = reference or 1
+    figure("QR idle-engine latency", reference, unit="cycles")
+    limit = LATENCY_BOUND * reference
+
+    # three saturating clients
+    feeder = Feeder(env, None, budget=STALL_BUDGET)
+    for client in loaded:
+        feeder.add(client, shaped_tasks(np.random.default_rng([1201, client.index]), 0x1000 * (client.index + 1)))
+    feeder.start()
+    await ClockCycles(dut.clk, WARM_UP)
+
+    # phases after a record of client 0
+    latencies = []
+    first = cycle_now()
+    for phase in range(PHASES):
+        seen = probe.record_counts[0]
+        while probe.record_counts[0] == seen:
+            await ClockCycles(dut.clk, 1)
+        await ClockCycles(dut.clk, 1 + phase * PHASE_STEP)
+        latency = await timed_job(env, probe, idle, Task(a, b, 1, next(tags)))
+        if latency is not None:
+            latencies.append(latency)
+            env.log.info(f"phase {phase} (offset {phase * PHASE_STEP}): {latency} cycles")
+    last = cycle_now()
+    await feeder.drain()
+
+    lowest = min(feeder.lowest_level(c.index, first, last) for c in loaded)
+    figure("QR loaded issue rate", issue_rate(probe, first, last))
+    figure("QR lowest loaded ring level", f"{lowest} entries")
+    env.check(lowest > 0, f"a loaded ring ran empty during the phases, lowest level {lowest}")
+    worst = max(latencies, default=0)
+    figure("QR worst loaded latency", f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases",
+           f"<= {limit:.0f} cycles")
+    env.check(len(latencies) == PHASES, f"{len(latencies)} of {PHASES} phases measured")
+    env.check(worst <= limit, f"worst loaded latency {worst} cycles, limit {limit:.0f}")
+    conclude(env, "latency")
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def test_qr_weighted_issue_share(dut):
+    env, probe = await probed_env(dut, 1301)
+    clients = [QrClient(env, c, SHARE_RING) for c in range(len(WEIGHTS))]
+    for client, weight in zip(clients, WEIGHTS):
+        await set_weight(env, client.index, weight)
+    await enable(env, clients)
+
+    # mixed shapes and opcodes down to 1 x 1
+    feeder = Feeder(env, None, budget=STALL_BUDGET)
+    sources = [shaped_tasks(np.random.default_rng([1301, c.index]), 0x1000 * (c.index + 1), None, (1, 65), (1, 9))
+               for c in clients]
+    for client, source in zip(clients, sources):
+        feeder.add(client, source)
+    feeder.start(interval=16)
+
+    await ClockCycles(dut.clk, WARM_UP)
+    window = (cycle_now(), cycle_now() + WINDOW)
+    await ClockCycles(dut.clk, WINDOW)
+    await feeder.drain()
+
+    # issue share over weight share
+    issues = np.array([probe.issues[c].count(*window) for c in range(len(WEIGHTS))])
+    ratios = issues / max(issues.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
+    env.check(issues.sum() > 0, "no issue in the window")
+    figure("QR issue cycles in window", f"{issues.sum()} of {WINDOW}")
+
+    # m x n charged by the jobs bound in the window, taking a client's binds to follow its ring order
+    charged = np.array([sum(m * n for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
+                            if window[0] <= cycle < window[1]) for c, source in enumerate(sources)])
+    charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
+    low, high = SHARE_BOUNDS
+    for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
+        figure(f"QR client {c} weight {weight} issue share",
+               f"{count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
+               f"{charge_ratios[c]:.3f}, ring never below "
+               f"{feeder.lowest_level(c, *window)} entries, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
+        env.check(low <= ratio <= high,
+                  f"client {c} weight {weight}: {count} of {issues.sum()} issues, ratio {ratio:.3f}")
+    conclude(env, "fairness")
