@@ -1,7 +1,7 @@
 import bisect
 import logging
 import random
-from collections import deque
+from collections import deque, namedtuple
 
 import cocotb
 import numpy as np
@@ -117,18 +117,8 @@ class Handles:
             setattr(self, name, getattr(parent, name))
 
 
-class Points:
-    """Issue and slot-start nets of a block, with the lowest bit of the slot and client fields."""
-
-    def __init__(self, issue_valid, issue, issue_slot, start_valid, start_ready, start, start_slot, start_client):
-        self.issue_valid = issue_valid
-        self.issue = issue
-        self.issue_slot = issue_slot
-        self.start_valid = start_valid
-        self.start_ready = start_ready
-        self.start = start
-        self.start_slot = start_slot
-        self.start_client = start_client
+# issue and slot-start nets of a block, with the lowest bit of the slot and client fields
+Points = namedtuple("Points", "issue_valid issue issue_slot start_valid start_ready start start_slot start_client")
 
 
 def chol_points(core):
