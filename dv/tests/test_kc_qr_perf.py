@@ -1,9 +1,9 @@
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
-from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now
-from kc_measure import Feeder, Probe, figure, qr_points, set_weight, steady_memory
+from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now, value_of
+from kc_measure import CLIENT_MASK, SLOT_MASK, Feeder, Probe, bit, figure, qr_points, set_weight, steady_memory
 from kc_qr_env import STALL_BUDGET, QrClient, Task, conclude, random_problem, start_env
 
 ROWS, COLS = 32, 8
@@ -51,6 +51,38 @@ def shaped_tasks(rng, tag, opcode=1, rows=ROWS, cols=COLS):
 
     make.shapes = []
     return make
+
+
+class SlotSpans:
+    """Each bound job as [client, bind cycle, cycle of its last issue so far], from the probe points."""
+
+    def __init__(self, dut):
+        self.spans = []
+        self.by_slot = {}
+        cocotb.start_soon(self._run(dut))
+
+    async def _run(self, dut):
+        points = qr_points(dut.u_kc_qr)
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            now = cycle_now()
+            if bit(points.issue_valid):
+                span = self.by_slot.get((value_of(points.issue) or 0) >> points.issue_slot & SLOT_MASK)
+                if span is not None:
+                    span[2] = now
+            if bit(points.start_valid):
+                packed = value_of(points.start) or 0
+                span = [packed >> points.start_client & CLIENT_MASK, now, now]
+                self.by_slot[packed >> points.start_slot & SLOT_MASK] = span
+                self.spans.append(span)
+
+    def busy(self, client, window):
+        """Mean slots holding a job of the client between its bind and its last issue."""
+        start, end = window
+        cycles = sum(max(0, min(last + 1, end) - max(bound, start)) for owner, bound, last in self.spans
+                     if owner == client)
+        return cycles / (end - start)
 
 
 def issue_rate(probe, start, end):
@@ -170,6 +202,7 @@ async def test_qr_idle_client_latency(dut):
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_qr_weighted_issue_share(dut):
     env, probe = await probed_env(dut, 1301)
+    spans = SlotSpans(dut)
     clients = [QrClient(env, c, SHARE_RING) for c in range(len(WEIGHTS))]
     for client, weight in zip(clients, WEIGHTS):
         await set_weight(env, client.index, weight)
@@ -202,7 +235,7 @@ async def test_qr_weighted_issue_share(dut):
     for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
         figure(f"QR client {c} weight {weight} issue share",
                f"{count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
-               f"{charge_ratios[c]:.3f}, ring never below "
+               f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, ring never below "
                f"{feeder.lowest_level(c, *window)} entries, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
         env.check(low <= ratio <= high,
                   f"client {c} weight {weight}: {count} of {issues.sum()} issues, ratio {ratio:.3f}")
