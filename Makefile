@@ -21,6 +21,7 @@ include tools/tools.mk
 -include dv/tests/soak.mk
 -include dv/tests/qr.mk
 -include dv/tests/qr_traffic.mk
+-include dv/tests/qr_targets.mk
 
 .PHONY: all ci lint test elab venv synth coverage formal mutants clean \
 	test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency \
@@ -65,7 +66,7 @@ elab:
 
 # unit tests, top-level tests and the measured targets
 test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci \
-	test-qr-units test-qr test-qr-clients
+	test-qr-units test-qr test-qr-clients qr-perf-batch qr-latency qr-fairness qr-accuracy
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)
