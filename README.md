@@ -221,8 +221,16 @@ unless a count is named.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, QR-01 and QR-05, reset in traffic | every byte as the model | every byte as the model, 7 of 7 tests | `make test-qr` |
-| QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-clients` |
+| Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 9 of 9 tests | `make test-qr` |
+| QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 9 of 9 tests | `make test-qr-clients` |
+| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-traffic` |
+| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 1,022 cycles for the longest job | `make test-qr-traffic` |
+| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,295 cycles | `make qr-perf-batch` |
+| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,898 cycles) | 1.13 times | `make qr-latency` |
+| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles | 0.95 to 1.05 | 0.949, 1.044, 1.069, 1.050 (missed) | `make qr-fairness` |
+| R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
+| Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
+| x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack | +116.3 ps (the tool's layout estimate +48 ps), 378,586 cells, 59,778 um2 | `make synth-qr` |
@@ -256,16 +264,19 @@ Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`.
 
 QR engine, which is not yet released:
 
-- Its targets are not yet measured: the batch of 64 problems of 32 x 8
-  within 24,000 cycles, the idle-client latency at several injection
-  phases, the issue share by weight and the accuracy of R, z, the residual
-  norm and x on at least 1,000 random problems. The drain bound that its
-  specification states is not yet measured either.
-- Its four-client tests do not yet cover a weight change or a client disable
-  with jobs in flight, each halt cause and its recovery, or a slot taken the
-  cycle after another client's job released it.
+- The issue share misses its target: with weights 4:2:1:1 the client of
+  weight 4 receives 0.949 of its share and a client of weight 1 up to
+  1.069. Issue share follows the slots a client holds, and the job cost of
+  m x n does not track the issue cycles of small problems.
+  `test_qr_weighted_issue_share` stays in the suite as a known failure.
+- After a weight change, the new weights took effect in the dispatch share
+  only after about 80 records in `test_qr_traffic_weight_change`. The
+  specification says "from the next scheduling round" and states no bound.
 - It has no coverage measurement, formal proofs, mutants, layout or
-  equivalence check yet, and no test plan.
+  equivalence check yet.
+- The DMA checks every AXI request against the client's window again before
+  issuing it, which no legal stimulus can refuse, because the ranges were
+  checked when the descriptor was parsed.
 
 Cholesky engine:
 
