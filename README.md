@@ -165,8 +165,10 @@ same model, four seeds of the constrained-random soak
 and the measured targets below. For `kc_qr` the same three targets lint and
 read `rtl/kc_qr.f`, and `make test` also runs the unit testbenches of the QR
 units (`make test-qr-units`), the check of its model against float64 (`make
-check-qr-model`) and its two top-level suites (`make test-qr`, `make
-test-qr-clients`). `make coverage` runs the top-level suites in
+check-qr-model`), its three top-level suites (`make test-qr`, `make
+test-qr-clients`, `make test-qr-traffic`) and its measured targets (`make
+qr-perf-batch qr-latency qr-fairness qr-accuracy`). The QR tests are
+described in `doc/qr_test_plan.rst`. `make coverage` runs the top-level suites in
 Verilator, on the shipped block and on a two-unit build, and fails under 90%
 line or branch coverage or when a cover point of the test plan is never hit.
 `make formal` runs the SymbiYosys proofs in `dv/formal/`. `make mutants`
@@ -176,8 +178,8 @@ waived. The Python packages are installed into `build/venv` from
 `dv/requirements.txt`.
 
 The sign-off targets run outside CI. `make soak SEEDS=N` runs N seeds of the
-soak. `make synth DOTS=N` synthesizes the block with N dot units at the slow
-corner. `make pnr DOTS=N` places and routes it to GDS (see "Place and route"
+soak. `make synth DOTS=N` synthesizes `kc_chol` with N dot units at the slow
+corner, and `make synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and routes it to GDS (see "Place and route"
 below). `make eqcheck` proves the eight-unit block, synthesized unit by unit,
 equal to the RTL, and `make eqcheck-layout` proves a routed netlist equal to
 the netlist its layout started from. `make gls` simulates the routed netlist
