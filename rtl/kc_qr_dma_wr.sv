@@ -221,24 +221,20 @@ module kc_qr_dma_wr
       .count_o     (resp_count)
   );
 
-  // address stage, and the data stage behind it
-  logic aw_valid_q;
-  logic aw_pending_q;
-  write_t aw_q;
-  logic w_valid_q;
-  logic [StrbW-1:0] w_strb_q;
-  logic [DataW-1:0] w_data_q;
-  logic aw_take;
-  logic w_take;
-  logic aw_done;
-  logic aw_move;
-  logic aw_load;
+  // write register
+  // AW and W of a write are raised together and the write leaves once both are taken, because a
+  // subordinate may hold AWREADY until it sees WVALID.
+  logic   aw_owed_q;
+  logic   w_owed_q;
+  write_t write_q;
+  logic   aw_take;
+  logic   w_take;
+  logic   write_free;
+  logic   write_load;
 
   assign aw_take = m_axi_awvalid_o && m_axi_awready_i;
-  assign w_take  = m_axi_wvalid_o && m_axi_wready_i;
-  assign aw_done = aw_valid_q && (!aw_pending_q || aw_take);
-  assign aw_move = aw_done && (!w_valid_q || w_take);
-  assign aw_load = !aw_valid_q || aw_move;
+  assign w_take = m_axi_wvalid_o && m_axi_wready_i;
+  assign write_free = (!aw_owed_q || aw_take) && (!w_owed_q || w_take);
 
   // pick between data and records
   logic [NumClients-1:0][RecCountW-1:0] rec_bus_q;
@@ -252,8 +248,9 @@ module kc_qr_dma_wr
 
   assign data_refuse = buf_valid && !data_ok && resp_room;
   assign data_want = buf_valid && data_ok && resp_room;
-  assign rec_grant = rec_valid_q && rec_ok && aw_load && (prefer_rec_q || !data_want);
-  assign data_grant = data_want && aw_load && !rec_grant;
+  assign rec_grant = rec_valid_q && rec_ok && write_free && (prefer_rec_q || !data_want);
+  assign data_grant = data_want && write_free && !rec_grant;
+  assign write_load = data_grant || rec_grant;
 
   // a refused record is answered only when its client has no record on the bus and no record
   // response arrives in the same cycle, to keep the answers of a client in ring order
@@ -283,21 +280,16 @@ module kc_qr_dma_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_pending_q <= 1'b0;
-      w_valid_q <= 1'b0;
+      aw_owed_q <= 1'b0;
+      w_owed_q <= 1'b0;
       prefer_rec_q <= 1'b0;
     end else begin
-      if (aw_load) begin
-        aw_valid_q   <= data_grant || rec_grant;
-        aw_pending_q <= data_grant || rec_grant;
-      end else if (aw_take) begin
-        aw_pending_q <= 1'b0;
-      end
-      if (aw_move) begin
-        w_valid_q <= 1'b1;
-      end else if (w_take) begin
-        w_valid_q <= 1'b0;
+      if (write_free) begin
+        aw_owed_q <= write_load;
+        w_owed_q  <= write_load;
+      end else begin
+        aw_owed_q <= aw_owed_q && !aw_take;
+        w_owed_q  <= w_owed_q && !w_take;
       end
       if (data_grant) begin
         prefer_rec_q <= 1'b1;
@@ -308,18 +300,14 @@ module kc_qr_dma_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_q <= rec_grant ? rec_write : data_write;
-    end
-    if (aw_move) begin
-      w_strb_q <= aw_q.strb;
-      w_data_q <= aw_q.data;
+    if (write_load) begin
+      write_q <= rec_grant ? rec_write : data_write;
     end
   end
 
-  assign m_axi_awvalid_o = aw_pending_q;
-  assign m_axi_awid_o = aw_q.id;
-  assign m_axi_awaddr_o = {aw_q.line, BeatOffsetW'(0)};
+  assign m_axi_awvalid_o = aw_owed_q;
+  assign m_axi_awid_o = write_q.id;
+  assign m_axi_awaddr_o = {write_q.line, BeatOffsetW'(0)};
   assign m_axi_awlen_o = '0;
   assign m_axi_awsize_o = AxiSize32;
   assign m_axi_awburst_o = AxiBurstIncr;
@@ -328,9 +316,9 @@ module kc_qr_dma_wr
   assign m_axi_awprot_o = '0;
   assign m_axi_awqos_o = '0;
 
-  assign m_axi_wvalid_o = w_valid_q;
-  assign m_axi_wdata_o = w_data_q;
-  assign m_axi_wstrb_o = w_strb_q;
+  assign m_axi_wvalid_o = w_owed_q;
+  assign m_axi_wdata_o = write_q.data;
+  assign m_axi_wstrb_o = write_q.strb;
   assign m_axi_wlast_o = 1'b1;
 
   // write responses, with bready low for the cycle a refused entry leaves the queue head
@@ -421,24 +409,24 @@ module kc_qr_dma_wr
       beat_i.sat,
       buf_count,
       resp_count,
-      aw_q.client
+      write_q.client
   };
 
 `ifndef SYNTHESIS
-  logic [RespCountW:0] aw_sent_q;
-  logic [RespCountW:0] w_sent_q;
+  logic [RespCountW:0] aw_count_q;
+  logic [RespCountW:0] w_count_q;
   logic [RespCountW:0] data_open_q;
   logic [NumClients-1:0][RecCountW-1:0] rec_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_sent_q <= '0;
-      w_sent_q <= '0;
+      aw_count_q  <= '0;
+      w_count_q   <= '0;
       data_open_q <= '0;
-      rec_open_q <= '0;
+      rec_open_q  <= '0;
     end else begin
-      aw_sent_q <= aw_sent_q + (RespCountW + 1)'(aw_take);
-      w_sent_q <= w_sent_q + (RespCountW + 1)'(w_take);
+      aw_count_q <= aw_count_q + (RespCountW + 1)'(aw_take);
+      w_count_q <= w_count_q + (RespCountW + 1)'(w_take);
       data_open_q <= data_open_q + (RespCountW + 1)'(aw_take && m_axi_awid_o == DataWrId) -
           (RespCountW + 1)'(b_data);
       for (int c = 0; c < NumClients; c++) begin
@@ -463,18 +451,24 @@ module kc_qr_dma_wr
                          ({m_axi_wdata_o, m_axi_wstrb_o}))
   `KC_ASSERT(rec_req_stable_a, rec_req_valid_i && !rec_req_ready_o |=> rec_req_valid_i && $stable
                                (rec_req_i))
-  `KC_ASSERT(w_after_aw_a, w_take |-> aw_sent_q != w_sent_q)
+  // with equal counts neither channel has taken the write on offer, so both must show it
+  `KC_ASSERT(w_with_aw_a, m_axi_awvalid_o && aw_count_q == w_count_q |-> m_axi_wvalid_o)
+  `KC_ASSERT(aw_with_w_a, m_axi_wvalid_o && aw_count_q == w_count_q |-> m_axi_awvalid_o)
+  `KC_ASSERT(
+      aw_w_apart_a,
+      aw_count_q == w_count_q || aw_count_q == w_count_q + 1'b1 || w_count_q == aw_count_q + 1'b1)
+  `KC_ASSERT(write_load_a, write_load |=> m_axi_awvalid_o && m_axi_wvalid_o)
   `KC_ASSERT(b_data_open_a, b_data |-> data_open_q != '0)
   `KC_ASSERT(b_rec_open_a, b_rec |-> rec_open_q[b_client] != '0)
   `KC_ASSERT(b_id_range_a, m_axi_bvalid_i |-> m_axi_bid_i < RecWrIdBase + AxiIdW'(NumClients))
 
   // owner's window
   `KC_ASSERT(aw_window_a, m_axi_awvalid_o |-> in_window(m_axi_awaddr_o, BeatRange,
-                                                        cfg_i[aw_q.client].win_base,
-                                                        cfg_i[aw_q.client].win_limit))
+                                                        cfg_i[write_q.client].win_base,
+                                                        cfg_i[write_q.client].win_limit))
   `KC_ASSERT(
       aw_record_owner_a,
-      m_axi_awvalid_o && m_axi_awid_o != DataWrId |-> m_axi_awid_o == RecWrIdBase + AxiIdW'(aw_q.client))
+      m_axi_awvalid_o && m_axi_awid_o != DataWrId |-> m_axi_awid_o == RecWrIdBase + AxiIdW'(write_q.client))
 
   // buffers and queues
   `KC_ASSERT(beat_buffer_room_a, beat_valid_i |-> buf_ready)
@@ -490,7 +484,9 @@ module kc_qr_dma_wr
   `KC_COVER(record_error_c, b_rec && b_failed)
   `KC_COVER(beat_buffer_full_c, buf_count == BufCountW'(QrWbCredits))
   `KC_COVER(both_wait_c, buf_valid && data_ok && rec_valid_q && rec_ok)
-  `KC_COVER(aw_ahead_of_w_c, aw_take && w_valid_q && !w_take)
+  `KC_COVER(aw_ahead_of_w_c, aw_take && m_axi_wvalid_o && !w_take)
+  `KC_COVER(w_ahead_of_aw_c, w_take && m_axi_awvalid_o && !aw_take)
+  `KC_COVER(aw_and_w_c, aw_take && w_take)
   `KC_COVER(refused_last_c, data_refuse && buf_head.last)
   `KC_COVER(resp_queue_full_c, !resp_room)
 `endif

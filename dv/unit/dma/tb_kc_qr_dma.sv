@@ -6,6 +6,8 @@ module tb_kc_qr_dma;
   localparam int NumRecords = 300;
   localparam int NumDescReads = 120;
   localparam int Timeout = 400000;
+  localparam int WriteWatchdog = 2000;
+  localparam int JoinedPhase = 1024;
   localparam int LineShift = 5;
   localparam logic [AddrW-1:0] WindowSize = 32'h0080_0000;
   localparam int JobRegion = 'h1000;
@@ -70,6 +72,12 @@ module tb_kc_qr_dma;
     logic [2:0] size;
     logic [1:0] burst;
   } aw_t;
+
+  typedef struct {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    logic last;
+  } w_t;
 
   typedef struct {
     logic [AxiIdW-1:0] id;
@@ -954,68 +962,103 @@ module tb_kc_qr_dma;
     end
   end
 
-  // write subordinate
+  // write subordinate, which takes AW and W in either order and pairs them in arrival order
   aw_t aws[$];
+  w_t ws[$];
   b_t b_queue[NumClients+1][$];
   int aw_count = 0;
   int w_count = 0;
   int write_stall = 0;
   int response_stall = 0;
+  logic aw_ready_q;
+  logic aw_joined;
+  logic w_waiting;
+  int joined_writes = 0;
+  int w_ahead = 0;
+  int aw_ahead = 0;
+  int write_wait = 0;
+  bit write_stuck = 1'b0;
+
+  // in a joined phase AWREADY waits for the write's data, which AXI allows and which hangs a
+  // manager that holds W back until AWREADY
+  assign awready = aw_ready_q && (!aw_joined || wvalid || w_waiting);
+
+  task automatic check_write(input aw_t aw, input w_t w);
+    if (aw.len != 0 || aw.size != AxiSize32 || aw.burst != AxiBurstIncr || !w.last) begin
+      fail("write burst shape");
+    end
+    if ((w.data & ~strobe_mask(w.strb)) != '0) fail("write data outside the strobes");
+    if (aw.id == DataWrId) begin
+      if (data_writes.size() == 0) begin
+        fail("data write without a beat");
+      end else begin
+        automatic data_write_t expected = data_writes.pop_front();
+        data_writes_seen++;
+        if (aw.addr != expected.addr || w.strb != expected.strb || w.data != expected.data) begin
+          fail($sformatf(
+               "job %0d data write at %h, expected %h", expected.job, aw.addr, expected.addr));
+        end
+        if (!inside_window(jobs[expected.job].client, aw.addr, BeatBytes)) begin
+          fail("data write outside the window");
+        end
+        b_queue[0].push_back('{id: aw.id, job: expected.job, serial: -1});
+      end
+    end else begin
+      automatic int c = int'(aw.id) - 1;
+      if (c >= NumClients || record_writes[c].size() == 0) begin
+        fail("record write without a request");
+      end else begin
+        automatic int serial = record_writes[c].pop_front();
+        if (aw.addr != record_info[serial].addr || w.strb != '1 ||
+            w.data != record_info[serial].data) begin
+          fail($sformatf("record write of client %0d at %h", c, aw.addr));
+        end
+        if (!inside_window(c, aw.addr, BeatBytes)) fail("record write outside the window");
+        b_queue[c+1].push_back('{id: aw.id, job: -1, serial: serial});
+      end
+    end
+  endtask
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      awready <= 1'b0;
-      wready  <= 1'b0;
-      bvalid  <= 1'b0;
+      aw_ready_q <= 1'b0;
+      aw_joined <= 1'b0;
+      w_waiting <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      write_wait = 0;
     end else begin
+      // an entry offers its address and its data together, and never its data alone
+      if (awvalid && !wvalid && aw_count == w_count) fail("write address offered without its data");
+      if (wvalid && !awvalid && aw_count == w_count) fail("write data offered before its address");
+
       if (awvalid && awready) begin
         aws.push_back('{id: awid, addr: awaddr, len: awlen, size: awsize, burst: awburst});
         aw_count++;
+        joined_writes += aw_joined;
+        aw_ahead += !(wvalid && wready) && aw_count > w_count;
       end
       if (wvalid && wready) begin
-        aw_t aw;
+        ws.push_back('{data: wdata, strb: wstrb, last: wlast});
         w_count++;
-        if (w_count > aw_count) begin
-          fail("write data before its address");
-        end else begin
-          aw = aws.pop_front();
-          if (aw.len != 0 || aw.size != AxiSize32 || aw.burst != AxiBurstIncr || !wlast) begin
-            fail("write burst shape");
-          end
-          if ((wdata & ~strobe_mask(wstrb)) != '0) fail("write data outside the strobes");
-          if (aw.id == DataWrId) begin
-            if (data_writes.size() == 0) begin
-              fail("data write without a beat");
-            end else begin
-              automatic data_write_t expected = data_writes.pop_front();
-              data_writes_seen++;
-              if (aw.addr != expected.addr || wstrb != expected.strb || wdata != expected.data)
-              begin
-                fail($sformatf(
-                     "job %0d data write at %h, expected %h", expected.job, aw.addr, expected.addr
-                     ));
-              end
-              if (!inside_window(jobs[expected.job].client, aw.addr, BeatBytes)) begin
-                fail("data write outside the window");
-              end
-              b_queue[0].push_back('{id: aw.id, job: expected.job, serial: -1});
-            end
-          end else begin
-            automatic int c = int'(aw.id) - 1;
-            if (c >= NumClients || record_writes[c].size() == 0) begin
-              fail("record write without a request");
-            end else begin
-              automatic int serial = record_writes[c].pop_front();
-              if (aw.addr != record_info[serial].addr || wstrb != '1 ||
-                  wdata != record_info[serial].data) begin
-                fail($sformatf("record write of client %0d at %h", c, aw.addr));
-              end
-              if (!inside_window(c, aw.addr, BeatBytes)) fail("record write outside the window");
-              b_queue[c+1].push_back('{id: aw.id, job: -1, serial: serial});
-            end
-          end
-        end
+        w_ahead += !(awvalid && awready) && w_count > aw_count;
       end
+      if (w_count > aw_count + 1 || aw_count > w_count + 1) fail("address and data apart by two");
+      while (aws.size() != 0 && ws.size() != 0) check_write(aws.pop_front(), ws.pop_front());
+      w_waiting <= ws.size() != 0;
+
+      // a write channel that makes no progress for this long has hung
+      if ((awvalid && !awready) || (wvalid && !wready)) begin
+        write_wait++;
+        if (write_wait == WriteWatchdog) begin
+          errors++;
+          $display("ERROR cycle %0d: write channel stuck for %0d cycles", cycle, WriteWatchdog);
+          write_stuck = 1'b1;
+        end
+      end else begin
+        write_wait = 0;
+      end
+
       // long stalls fill the beat buffer and the response queue
       if (write_stall == 0 && $urandom_range(0, 400) == 0) write_stall = $urandom_range(20, 120);
       // a response stall lasts until the response queue has been full for a while, or times out
@@ -1023,8 +1066,9 @@ module tb_kc_qr_dma;
       if (response_stall > 20 && !dut.u_wr.resp_room) response_stall = 20;
       if (write_stall != 0) write_stall--;
       if (response_stall != 0) response_stall--;
-      awready <= write_stall == 0 && $urandom_range(0, 3) != 0;
-      wready  <= write_stall == 0 && $urandom_range(0, 3) != 0;
+      if (cycle % JoinedPhase == 0) aw_joined <= 1'($urandom_range(0, 1));
+      aw_ready_q <= write_stall == 0 && $urandom_range(0, 3) != 0;
+      wready <= write_stall == 0 && $urandom_range(0, 3) != 0;
 
       if (bvalid && bready) begin
         automatic int q = int'(bid);
@@ -1108,6 +1152,7 @@ module tb_kc_qr_dma;
     bursts.delete();
     desc_reqs.delete();
     aws.delete();
+    ws.delete();
     poison_pass.delete();
     line_reads.delete();
     next_job = 0;
@@ -1158,7 +1203,8 @@ module tb_kc_qr_dma;
 
     while (cycle < Timeout && !(jobs_ended == NumJobs && wr_done_order.size() == 0 &&
                                  records_sent == NumRecords && record_acks == NumRecords &&
-                                 desc_sent == NumDescReads && desc_reqs.size() == 0)) begin
+                                 desc_sent == NumDescReads && desc_reqs.size() == 0) &&
+           !write_stuck) begin
       @(posedge clk_i);
     end
     repeat (50) @(posedge clk_i);
@@ -1178,9 +1224,12 @@ module tb_kc_qr_dma;
     $display("cycles with the beat buffer full %0d, with the response queue full %0d", buffer_full,
              queue_full);
     $display("scans with the smallest shift %0d", smallest_shifts);
+    $display("writes in joined phases %0d, data taken ahead %0d, address taken ahead %0d",
+             joined_writes, w_ahead, aw_ahead);
     if (skid_loads == 0 || bursts_refused == 0 || descs_refused == 0 || data_refused == 0 ||
         records_refused == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
-        queue_full == 0 || smallest_shifts == 0) begin
+        queue_full == 0 || smallest_shifts == 0 || joined_writes == 0 || w_ahead == 0 ||
+        aw_ahead == 0) begin
       fail("a corner case was not reached");
     end
     if (errors != 0) begin
