@@ -46,15 +46,12 @@ module kc_qr_seq_board
   // landing entries
   logic [QrLandEntries-1:0] landed_q, landed_d;
   logic [QrLandEntries-1:0] land_zero_q;
-  logic [QrLandEntries-1:0][QrMaxCols-1:0] land_mask_q;
   logic [QrRowsW-1:0] next_row_q, next_row_d;
   logic rows_left_q, rows_left_d;
 
   // contexts; every step below pos has been issued or skipped
   logic [QrNumContexts-1:0] ctx_valid_q, ctx_valid_d;
   logic [QrNumContexts-1:0] ctx_flight_q, ctx_flight_d;
-  logic [QrNumContexts-1:0][QrRowIdxW-1:0] ctx_row_q, ctx_row_d;
-  logic [QrNumContexts-1:0][QrMaxCols-1:0] ctx_mask_q, ctx_mask_d;
   logic [QrNumContexts-1:0][QrColW-1:0] ctx_col_q, ctx_col_d;
   logic [QrNumContexts-1:0][PosW-1:0] ctx_pos_q, ctx_pos_d;
   logic [QrCtxW-1:0] older_q, older_d;
@@ -67,7 +64,6 @@ module kc_qr_seq_board
   logic [QrCtxW-1:0] younger;
   logic [QrNumContexts-1:0] step_ok;
   logic [QrEntryW-1:0] entry;
-  logic [QrMaxCols-1:0] entry_mask;
   logic row_ready, zero_row, ctx_free, move_ok;
   logic [QrCtxW-1:0] free_ctx;
   logic [QrMaxCols-1:0] wb_mask;
@@ -90,7 +86,6 @@ module kc_qr_seq_board
 
   // next landed row
   assign entry = next_row_q[QrEntryW-1:0];
-  assign entry_mask = land_mask_q[entry] & col_mask;
   assign zero_row = land_zero_q[entry];
   assign row_ready = run_i && rows_left_q && landed_q[entry];
   assign more_rows = (next_row_q + QrRowsW'(1) < rows_i);
@@ -132,8 +127,6 @@ module kc_qr_seq_board
     rows_left_d  = rows_left_q;
     ctx_valid_d  = ctx_valid_q;
     ctx_flight_d = ctx_flight_q;
-    ctx_row_d    = ctx_row_q;
-    ctx_mask_d   = ctx_mask_q;
     ctx_col_d    = ctx_col_q;
     ctx_pos_d    = ctx_pos_q;
     older_d      = older_q;
@@ -145,7 +138,6 @@ module kc_qr_seq_board
       case (wb_op_i)
         QrMove, QrRotate: begin
           ctx_flight_d[wb_ctx_i] = 1'b0;
-          ctx_mask_d[wb_ctx_i] = wb_mask;
           ctx_col_d[wb_ctx_i] = lowest_col(wb_mask);
           ctx_pos_d[wb_ctx_i] = (wb_mask == '0) ? PosAll : PosW'(lowest_col(wb_mask));
           if (wb_mask == '0) ctx_valid_d[wb_ctx_i] = 1'b0;
@@ -175,8 +167,6 @@ module kc_qr_seq_board
           rows_left_d = more_rows;
           ctx_valid_d[ctx_o] = 1'b1;
           ctx_flight_d[ctx_o] = 1'b1;
-          ctx_row_d[ctx_o] = next_row_q[QrRowIdxW-1:0];
-          ctx_mask_d[ctx_o] = entry_mask;
           ctx_pos_d[ctx_o] = '0;
           older_d = ctx_valid_d[~ctx_o] ? ~ctx_o : ctx_o;
         end
@@ -218,31 +208,26 @@ module kc_qr_seq_board
       rows_left_q  <= 1'b0;
       ctx_valid_q  <= '0;
       ctx_flight_q <= '0;
+      ctx_col_q    <= '0;
       ctx_pos_q    <= '0;
       older_q      <= '0;
       busy_q       <= '0;
       empty_q      <= '1;
+      land_zero_q  <= '0;
     end else begin
       landed_q     <= landed_d;
       next_row_q   <= next_row_d;
       rows_left_q  <= rows_left_d;
       ctx_valid_q  <= ctx_valid_d;
       ctx_flight_q <= ctx_flight_d;
+      ctx_col_q    <= ctx_col_d;
       ctx_pos_q    <= ctx_pos_d;
       older_q      <= older_d;
       busy_q       <= busy_d;
       empty_q      <= empty_d;
-    end
-  end
-
-  // row data
-  always_ff @(posedge clk_i) begin
-    ctx_row_q  <= ctx_row_d;
-    ctx_mask_q <= ctx_mask_d;
-    ctx_col_q  <= ctx_col_d;
-    if (landed_valid_i) begin
-      land_mask_q[landed_entry_i] <= landed_nonzero_i;
-      land_zero_q[landed_entry_i] <= ((landed_nonzero_i & col_mask) == '0);
+      if (landed_valid_i) begin
+        land_zero_q[landed_entry_i] <= ((landed_nonzero_i & col_mask) == '0);
+      end
     end
   end
 
@@ -255,23 +240,12 @@ module kc_qr_seq_board
   `KC_ASSERT(board_wb_busy_a,
              wb_valid_i && (wb_op_i == QrLoad || wb_op_i == QrRotate) |-> busy_q[wb_col_i])
   `KC_ASSERT(
-      board_move_mask_a,
-      wb_valid_i && (wb_op_i == QrMove) |-> (wb_mask == ctx_mask_q[wb_ctx_i]) && (wb_mask != '0))
-  `KC_ASSERT(
       board_rotate_forward_a,
       wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((MaskW'(2) << wb_col_i) - MaskW'(1))) == '0))
   `KC_ASSERT(board_rows_left_a, rows_left_q == (next_row_q < rows_i))
-  for (genvar c = 0; c < QrNumContexts; c++) begin : g_ctx_check
-    `KC_ASSERT(board_waiting_step_a,
-               ctx_valid_q[c] && !ctx_flight_q[c] |->
-               (ctx_mask_q[c] != '0) && (ctx_col_q[c] == lowest_col(
-                   ctx_mask_q[c]
-               )))
-  end
   `KC_ASSERT(board_flight_valid_a, (ctx_flight_q & ~ctx_valid_q) == '0)
   `KC_ASSERT(board_lone_older_a,
              (ctx_valid_q != '0) && (ctx_valid_q != '1) |-> ctx_valid_q[older_q])
-  `KC_ASSERT(board_row_order_a, ctx_valid_q == '1 |-> ctx_row_q[older_q] < ctx_row_q[younger])
   `KC_ASSERT(board_busy_loaded_a, (busy_q & empty_q) == '0)
   `KC_ASSERT(board_step_in_cols_a,
              cand_o && (op_o == QrLoad || op_o == QrRotate) |-> PosW'(col_o) < PosW'(cols_i))
@@ -279,8 +253,47 @@ module kc_qr_seq_board
              grant_i && (op_o == QrLoad || op_o == QrRotate) |-> !busy_q[col_o])
   `KC_ASSERT(board_grant_cand_a, grant_i |-> cand_o)
 
-  // rows reach every r row in row order
 `ifndef SYNTHESIS
+  // row and nonzero mask of each context
+  logic [QrLandEntries-1:0][QrMaxCols-1:0] land_mask_q;
+  logic [QrNumContexts-1:0][QrRowIdxW-1:0] ctx_row_q;
+  logic [QrNumContexts-1:0][QrMaxCols-1:0] ctx_mask_q;
+  logic [QrMaxCols-1:0] entry_mask;
+
+  assign entry_mask = land_mask_q[entry] & col_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_mask_q <= '0;
+      ctx_row_q   <= '0;
+      ctx_mask_q  <= '0;
+    end else begin
+      if (landed_valid_i) begin
+        land_mask_q[landed_entry_i] <= landed_nonzero_i;
+      end
+      if (wb_valid_i && (wb_op_i == QrMove || wb_op_i == QrRotate)) begin
+        ctx_mask_q[wb_ctx_i] <= wb_mask;
+      end
+      if (grant_i && op_o == QrMove) begin
+        ctx_row_q[ctx_o]  <= next_row_q[QrRowIdxW-1:0];
+        ctx_mask_q[ctx_o] <= entry_mask;
+      end
+    end
+  end
+
+  `KC_ASSERT(
+      board_move_mask_a,
+      wb_valid_i && (wb_op_i == QrMove) |-> (wb_mask == ctx_mask_q[wb_ctx_i]) && (wb_mask != '0))
+  for (genvar c = 0; c < QrNumContexts; c++) begin : g_ctx_check
+    `KC_ASSERT(board_waiting_step_a,
+               ctx_valid_q[c] && !ctx_flight_q[c] |->
+               (ctx_mask_q[c] != '0) && (ctx_col_q[c] == lowest_col(
+                   ctx_mask_q[c]
+               )))
+  end
+  `KC_ASSERT(board_row_order_a, ctx_valid_q == '1 |-> ctx_row_q[older_q] < ctx_row_q[younger])
+
+  // rows reach every r row in row order
   logic [QrMaxCols-1:0] applied_q;
   logic [QrMaxCols-1:0][QrRowIdxW-1:0] applied_row_q;
 
