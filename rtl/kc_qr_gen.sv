@@ -85,6 +85,16 @@ module kc_qr_gen
     logic [PreHalfW-1:0] pre_half;
   } pivot_tag_t;
 
+  // tag widths
+  if ($bits(pivot_tag_t) != SlotW) begin : g_bad_tag
+    $fatal(
+        1, "kc_qr_gen: the pivot tag has %0d bits, the slot field %0d", $bits(pivot_tag_t), SlotW
+    );
+  end
+  if ($bits(kc_qr_op_e) != IdxW) begin : g_bad_op
+    $fatal(1, "kc_qr_gen: the op has %0d bits, the col field %0d", $bits(kc_qr_op_e), IdxW);
+  end
+
   logic [OutStage:SquareStage] valid_q;
   kc_qr_op_e op_q[OutStage:SquareStage];
 
