@@ -25,16 +25,14 @@ module kc_qr_back
   localparam int unsigned NumStages = QrBeatAt - 1;
   localparam int unsigned RowAt = QrRowReadAt + 1;
   localparam int unsigned LenW = $clog2(QrXW + 1);
-  localparam int unsigned ElemOutW = 16;
-  localparam int unsigned OutMagW = ElemOutW - 1;
   localparam int unsigned HalfW = QrXW + 2;
 
   // x beat steps
   localparam int unsigned BeatSteps = 3;
   localparam int unsigned BeatReadAt = QrBeatAt - BeatSteps;
 
-  localparam logic signed [HalfW-1:0] OutMax = HalfW'(2 ** OutMagW - 1);
-  localparam logic signed [HalfW-1:0] OutMin = -HalfW'(2 ** OutMagW);
+  localparam logic signed [HalfW-1:0] OutMax = HalfW'(2 ** QrOutMagW - 1);
+  localparam logic signed [HalfW-1:0] OutMin = -HalfW'(2 ** QrOutMagW);
 
   typedef logic [QrXW-1:0] mag_t;
 
@@ -194,14 +192,14 @@ module kc_qr_back
     if (top_valid_q) begin
       base_slot_q <= top_slot_q;
       base_top_q <= top_q;
-      base_q <= (top_len > LenW'(OutMagW)) ? QrXExpW'(top_len - LenW'(OutMagW)) : '0;
+      base_q <= (top_len > LenW'(QrOutMagW)) ? QrXExpW'(top_len - LenW'(QrOutMagW)) : '0;
     end
   end
 
   // one more when the largest |x| rounds up to 2^15
   assign top_rounded = {1'b0, base_top_q} +
       ((base_q == '0) ? '0 : (QrXW + 1)'(1) << (base_q - QrXExpW'(1)));
-  assign top_carry = (base_q != '0) && ((top_rounded >> (base_q + QrXExpW'(OutMagW))) != '0);
+  assign top_carry = (base_q != '0) && ((top_rounded >> (base_q + QrXExpW'(QrOutMagW))) != '0);
 
   always_ff @(posedge clk_i) begin
     if (bind_valid_i) begin
@@ -265,11 +263,11 @@ module kc_qr_back
       for (int col = 0; col < QrMaxCols; col++) begin
         if (beat_used[col]) begin
           if (beat_round[col] > OutMax) begin
-            beat_q.data[col*ElemOutW+:ElemOutW] <= ElemOutW'(OutMax);
+            beat_q.data[col*QrOutW+:QrOutW] <= QrOutW'(OutMax);
           end else if (beat_round[col] < OutMin) begin
-            beat_q.data[col*ElemOutW+:ElemOutW] <= ElemOutW'(OutMin);
+            beat_q.data[col*QrOutW+:QrOutW] <= QrOutW'(OutMin);
           end else begin
-            beat_q.data[col*ElemOutW+:ElemOutW] <= ElemOutW'(beat_round[col]);
+            beat_q.data[col*QrOutW+:QrOutW] <= QrOutW'(beat_round[col]);
           end
         end
       end

@@ -46,6 +46,11 @@ package kc_qr_pkg;
   localparam int unsigned QrRecExpW = 8;
   localparam int unsigned QrBElemOut = 15;
 
+  // returned elements
+  localparam int unsigned QrOutW = 16;
+  localparam int unsigned QrOutMagW = QrOutW - 1;
+  localparam logic [QrOutW-1:0] QrOutMax = QrOutW'((1 << QrOutMagW) - 1);
+
   // fixed offsets from the issue cycle I of an operation
   localparam int unsigned QrOperandAt = 1;
   localparam int unsigned QrRowReadAt = 18;
@@ -122,7 +127,7 @@ package kc_qr_pkg;
 
   // record word 1
   typedef struct packed {
-    logic [15:0] residual;
+    logic [QrOutW-1:0]   residual;
     logic [UserTagW-1:0] user_tag;
   } kc_qr_rec_word1_t;
 
@@ -219,7 +224,7 @@ package kc_qr_pkg;
     logic [SlotW-1:0] slot;
     logic [QrOutExpW-1:0] r_shift;
     logic [QrFxW-1:0] fx;
-    logic [15:0] residual;
+    logic [QrOutW-1:0] residual;
     logic sat;
   } kc_qr_exp_t;
 
@@ -258,7 +263,7 @@ package kc_qr_pkg;
     logic sat;
     logic signed [QrRecExpW-1:0] r_exp;
     logic signed [QrRecExpW-1:0] x_exp;
-    logic [15:0] residual;
+    logic [QrOutW-1:0] residual;
     logic has_writes;
   } kc_qr_job_end_t;
 

@@ -43,8 +43,7 @@ module kc_qr_rot
   localparam int unsigned LastStage = ResAddStage;
 
   localparam int unsigned EntryW = SlotW + QrCtxW;
-  localparam int unsigned OutW = 16;
-  localparam int unsigned OutElems = DataW / OutW;
+  localparam int unsigned OutElems = DataW / QrOutW;
   localparam int unsigned ScaledW = QrElemW + QrCsW + 1 - QrCsFrac;
   localparam int unsigned SplitW = QrElemW / 2;
   localparam int unsigned PartW = 2 * SplitW + 1;
@@ -77,7 +76,7 @@ module kc_qr_rot
   /* verilator lint_off UNUSEDSIGNAL */
   logic [QrElems-1:0] v_nonzero;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QrElems-1:0][OutW-1:0] beat_elem;
+  logic [QrElems-1:0][QrOutW-1:0] beat_elem;
   logic [QrElems-1:0] beat_sat;
 
   logic gen_sat_q[ClipStage:SumStage];
@@ -102,7 +101,7 @@ module kc_qr_rot
   logic [SlotW-1:0] beat_slot_q;
   logic [QrColW-1:0] beat_index_q;
   logic beat_last_q;
-  logic [OutElems-1:0][OutW-1:0] beat_data;
+  logic [OutElems-1:0][QrOutW-1:0] beat_data;
 
   function automatic logic [EntryW-1:0] entry_of(input logic [SlotW-1:0] slot,
                                                  input logic [QrCtxW-1:0] ctx);
@@ -173,11 +172,11 @@ module kc_qr_rot
       clip_zero_v[k] = (issue_q[ClipStage].op == QrRotate) && (k == int'(issue_q[ClipStage].col));
       if (k == QrBElem) begin
         move_keep[k] = 1'b1;
-        move_elem[k] = land_data_i[QrBElemOut*OutW+:OutW];
+        move_elem[k] = land_data_i[QrBElemOut*AW+:AW];
         beat_keep[k] = !issue_q[BeatStage-1].empty;
       end else begin
         move_keep[k] = k < int'(issue_q[LandStage].cols);
-        move_elem[k] = land_data_i[k*OutW+:OutW];
+        move_elem[k] = land_data_i[k*AW+:AW];
         beat_keep[k] = !issue_q[BeatStage-1].empty && (k >= int'(issue_q[BeatStage-1].col)) &&
             (k < int'(issue_q[BeatStage-1].cols));
       end
@@ -260,7 +259,7 @@ module kc_qr_rot
   end
 
   // residual term, b^2 << 2 shift of a zero row or v_8^2 of a finished row
-  assign land_b = land_data_i[QrBElemOut*OutW+:OutW];
+  assign land_b = land_data_i[QrBElemOut*AW+:AW];
 
   always_ff @(posedge clk_i) begin
     if (zero_row_at_land) b_square_q <= SquareW'(land_b * land_b);

@@ -5,7 +5,6 @@ module kc_qr_rot_lane
   import kc_qr_pkg::*;
 #(
     localparam int unsigned EntryW  = SlotW + QrCtxW,
-    localparam int unsigned OutW    = 16,
     localparam int unsigned ScaledW = QrElemW + QrCsW + 1 - QrCsFrac
 ) (
     input logic clk_i,
@@ -47,7 +46,7 @@ module kc_qr_rot_lane
     output logic                      r_sat_o,
     output logic                      v_sat_o,
     output logic                      v_nonzero_o,
-    output logic signed [   OutW-1:0] beat_elem_o,
+    output logic signed [ QrOutW-1:0] beat_elem_o,
     output logic                      beat_sat_o
 );
 
@@ -81,9 +80,9 @@ module kc_qr_rot_lane
   logic signed [RoundW-1:0] round_wide;
   logic signed [QrElemW-1:0] rounded;
   logic signed [QrElemW-1:0] rounded_q;
-  logic signed [OutW-1:0] beat_clip;
+  logic signed [QrOutW-1:0] beat_clip;
   logic beat_clipped;
-  logic signed [OutW-1:0] beat_elem_q;
+  logic signed [QrOutW-1:0] beat_elem_q;
   logic beat_sat_q;
 
   function automatic split_prod_t split_mult(input logic signed [QrCsW-1:0] factor,
@@ -181,9 +180,8 @@ module kc_qr_rot_lane
     if (round_valid_i) rounded_q <= rounded;
   end
 
-  assign beat_clip = (rounded_q > QrElemW'((1 << (OutW - 1)) - 1)) ?
-      OutW'((1 << (OutW - 1)) - 1) :
-      (rounded_q < -QrElemW'(1 << (OutW - 1))) ? OutW'(-(1 << (OutW - 1))) : OutW'(rounded_q);
+  assign beat_clip = (rounded_q > QrElemW'((1 << QrOutMagW) - 1)) ? QrOutW'((1 << QrOutMagW) - 1) :
+      (rounded_q < -QrElemW'(1 << QrOutMagW)) ? QrOutW'(-(1 << QrOutMagW)) : QrOutW'(rounded_q);
   assign beat_clipped = QrElemW'(beat_clip) != rounded_q;
 
   always_ff @(posedge clk_i) begin

@@ -35,10 +35,6 @@ module kc_qr_rstore
   localparam int unsigned NumStages = QrResAddAt;
   localparam int unsigned ThreshW = EpsW + (1 << QrShiftW) - 1;
 
-  // returned values keep 15 magnitude bits
-  localparam int unsigned OutMagW = 15;
-  localparam logic [15:0] OutMax = 16'h7fff;
-
   // exponent steps
   localparam int unsigned ExpSteps = 7;
   localparam int unsigned ExpReadAt = QrWriteAt - ExpSteps;
@@ -396,7 +392,7 @@ module kc_qr_rstore
 
   always_ff @(posedge clk_i) begin
     if (exp_at[3]) begin
-      exp_base_q <= (max_len > LenW'(OutMagW)) ? QrOutExpW'(max_len - LenW'(OutMagW)) : '0;
+      exp_base_q <= (max_len > LenW'(QrOutMagW)) ? QrOutExpW'(max_len - LenW'(QrOutMagW)) : '0;
       exp_max_q[4] <= exp_max_q[3];
       exp_fx_q[4] <= (exp_z_len_q == '0 || !exp_recip_all_q[3]) ? '0 : fx_sum[QrFxW-1:0];
       exp_root_q[4] <= exp_root_q[3];
@@ -407,7 +403,7 @@ module kc_qr_rstore
   // one more when the largest value rounds up to 2^15
   assign max_rounded = {1'b0, exp_max_q[4]} + round_half(exp_base_q);
   assign max_carry = (exp_base_q != '0) &&
-      ((max_rounded >> (exp_base_q + QrOutExpW'(OutMagW))) != '0);
+      ((max_rounded >> (exp_base_q + QrOutExpW'(QrOutMagW))) != '0);
 
   always_ff @(posedge clk_i) begin
     if (exp_at[4]) begin
@@ -430,7 +426,7 @@ module kc_qr_rstore
 
   // residual norm, shift and clip
   assign root_shifted = exp_root_rounded_q >> exp_shift_q[6];
-  assign res_clip = root_shifted > (QrElemW + 1)'(OutMax);
+  assign res_clip = root_shifted > (QrElemW + 1)'(QrOutMax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,7 +441,7 @@ module kc_qr_rstore
       exp_q.slot     <= stage_q[QrWriteAt-1].slot;
       exp_q.r_shift  <= exp_shift_q[6];
       exp_q.fx       <= exp_fx_q[6];
-      exp_q.residual <= res_clip ? OutMax : root_shifted[15:0];
+      exp_q.residual <= res_clip ? QrOutMax : root_shifted[QrOutW-1:0];
       exp_q.sat      <= res_clip || exp_root_sat_q[6];
     end
   end

@@ -33,7 +33,7 @@ module kc_qr_sched_rec
     logic sat;
     logic signed [QrRecExpW-1:0] r_exp;
     logic signed [QrRecExpW-1:0] x_exp;
-    logic [15:0] residual;
+    logic [QrOutW-1:0] residual;
   } result_t;
 
   // progress of the job on each tag

@@ -103,7 +103,7 @@ module kc_qr_seq_slot
   logic sat_q, sat_d;
   logic [QrOutExpW-1:0] r_shift_q;
   logic [QrFxW-1:0] fx_q;
-  logic [15:0] residual_q;
+  logic [QrOutW-1:0] residual_q;
   logic [QrXExpW-1:0] x_shift_q;
 
   logic bind_hit, scan_hit, landed_hit, err_hit, rd_done_hit, ctx_wb_hit, exp_hit, back_hit;
