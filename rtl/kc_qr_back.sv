@@ -24,7 +24,6 @@ module kc_qr_back
 
   localparam int unsigned NumStages = QrBeatAt - 1;
   localparam int unsigned RowAt = QrRowReadAt + 1;
-  localparam int unsigned LenW = $clog2(QrXW + 1);
   localparam int unsigned HalfW = QrXW + 2;
 
   // x beat steps
@@ -43,15 +42,6 @@ module kc_qr_back
     logic [QrColsW-1:0] cols;
     logic last;
   } stage_t;
-
-  function automatic logic [LenW-1:0] bit_length(input mag_t value);
-    logic [LenW-1:0] length;
-    length = '0;
-    for (int b = 0; b < QrXW; b++) begin
-      if (value[b]) length = LenW'(b + 1);
-    end
-    return length;
-  endfunction
 
   stage_t issue_stage;
   stage_t [NumStages:1] stage_q;
@@ -72,9 +62,7 @@ module kc_qr_back
   logic [SlotW-1:0] mag_slot_q, top_slot_q, base_slot_q;
   mag_t mag_q, top_q, base_top_q;
   mag_t top_next;
-  logic [LenW-1:0] top_len;
   logic [QrXExpW-1:0] base_q;
-  logic [QrXW:0] top_rounded;
   logic top_carry;
 
   logic [BeatSteps-1:0] beat_at;
@@ -186,20 +174,16 @@ module kc_qr_back
   end
 
   // output shift of x before rounding
-  assign top_len = bit_length(top_q);
-
   always_ff @(posedge clk_i) begin
     if (top_valid_q) begin
       base_slot_q <= top_slot_q;
       base_top_q <= top_q;
-      base_q <= (top_len > LenW'(QrOutMagW)) ? QrXExpW'(top_len - LenW'(QrOutMagW)) : '0;
+      base_q <= QrXExpW'(out_shift_base(QrLengthInW'(top_q)));
     end
   end
 
   // one more when the largest |x| rounds up to 2^15
-  assign top_rounded = {1'b0, base_top_q} +
-      ((base_q == '0) ? '0 : (QrXW + 1)'(1) << (base_q - QrXExpW'(1)));
-  assign top_carry = (base_q != '0) && ((top_rounded >> (base_q + QrXExpW'(QrOutMagW))) != '0);
+  assign top_carry = out_shift_carry(QrLengthInW'(base_top_q), QrLengthW'(base_q));
 
   always_ff @(posedge clk_i) begin
     if (bind_valid_i) begin

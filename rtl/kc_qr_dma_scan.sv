@@ -16,21 +16,11 @@ module kc_qr_dma_scan
 );
 
   localparam int unsigned SquareW = 2 * AW - 1;
-  localparam int unsigned BitLenW = $clog2(QrSumW + 1);
 
   typedef logic signed [AW-1:0] element_t;
 
   function automatic element_t element_of(input logic [DataW-1:0] data, input int unsigned k);
     return data[k*AW+:AW];
-  endfunction
-
-  function automatic logic [BitLenW-1:0] bit_length(input logic [QrSumW-1:0] value);
-    logic [BitLenW-1:0] length;
-    length = '0;
-    for (int b = 0; b < QrSumW; b++) begin
-      if (value[b]) length = BitLenW'(b + 1);
-    end
-    return length;
   endfunction
 
   // slot shapes
@@ -170,7 +160,7 @@ module kc_qr_dma_scan
   logic [ QrRowsW-1:0] half_room;
   logic [QrShiftW-1:0] shift;
 
-  assign half_room = QrRowsW'((QrNormLimitW - 32'(bit_length(top_bits_q))) >> 1);
+  assign half_room = QrRowsW'((QrNormLimitW - 32'(bit_length(QrLengthInW'(top_bits_q)))) >> 1);
   assign shift = (half_room > QrRowsW'(QrMaxShift)) ? QrShiftW'(QrMaxShift) : QrShiftW'(half_room);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -288,4 +288,41 @@ package kc_qr_pkg;
     kc_qr_rec_word1_t word1;
   } kc_qr_rec_req_t;
 
+  // widest value whose bit length is taken
+  localparam int unsigned QrLengthInW = 64;
+  localparam int unsigned QrLengthW = $clog2(QrLengthInW + 1);
+
+  function automatic logic [QrLengthW-1:0] bit_length(input logic [QrLengthInW-1:0] value);
+    logic [QrLengthW-1:0] length;
+    length = '0;
+    for (int b = 0; b < QrLengthInW; b++) begin
+      if (value[b]) length = QrLengthW'(b + 1);
+    end
+    return length;
+  endfunction
+
+  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
+    logic [QrColW-1:0] col;
+    col = '0;
+    for (int k = QrMaxCols - 1; k >= 0; k--) begin
+      if (mask[k]) col = QrColW'(k);
+    end
+    return col;
+  endfunction
+
+  // output shift of a magnitude, before the round-up
+  function automatic logic [QrLengthW-1:0] out_shift_base(input logic [QrLengthInW-1:0] value);
+    logic [QrLengthW-1:0] length;
+    length = bit_length(value);
+    return (length > QrLengthW'(QrOutMagW)) ? length - QrLengthW'(QrOutMagW) : '0;
+  endfunction
+
+  // one more when the magnitude rounds up to 2^15 at that shift
+  function automatic logic out_shift_carry(input logic [QrLengthInW-1:0] value,
+                                           input logic [QrLengthW-1:0] base);
+    logic [QrLengthInW:0] rounded;
+    rounded = {1'b0, value} + ((base == '0) ? '0 : (QrLengthInW + 1)'(1) << (base - 1'b1));
+    return (base != '0) && ((rounded >> (base + QrLengthW'(QrOutMagW))) != '0);
+  endfunction
+
 endpackage

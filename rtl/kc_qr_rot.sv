@@ -44,11 +44,8 @@ module kc_qr_rot
 
   localparam int unsigned EntryW = SlotW + QrCtxW;
   localparam int unsigned OutElems = DataW / QrOutW;
-  localparam int unsigned ScaledW = QrElemW + QrCsW + 1 - QrCsFrac;
   localparam int unsigned SplitW = QrElemW / 2;
   localparam int unsigned PartW = 2 * SplitW + 1;
-  localparam logic signed [QrElemW-1:0] ElemMax = QrElemW'((1 << (QrElemW - 1)) - 1);
-  localparam logic signed [QrElemW-1:0] ElemMin = QrElemW'(-(1 << (QrElemW - 1)));
   localparam int unsigned SquareW = 2 * AW;
   localparam int unsigned ShiftedSquareW = SquareW + 2 * ((1 << QrShiftW) - 1);
   localparam logic [QrResW-1:0] ResMax = '1;
@@ -85,11 +82,10 @@ module kc_qr_rot
   logic [SquareW-1:0] b_square_q;
   logic [ShiftedSquareW-1:0] b_square_shifted;
   logic [QrResW-1:0] zero_row_value;
-  // the square of v_8 is taken from lane 8's value before its clip
+  // the square of v_8 takes lane 8's clipped value ahead of its register
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [QrElems-1:0][ScaledW-1:0] v_scaled;
+  logic [QrElems-1:0][QrElemW-1:0] v_clip;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ScaledW-1:0] v_last_scaled;
   logic signed [QrElemW-1:0] v_last;
   logic signed [SplitW:0] v_last_hi, v_last_lo;
   logic signed [PartW-1:0] v_hi_hi_q, v_hi_lo_q, v_lo_lo_q;
@@ -213,7 +209,7 @@ module kc_qr_rot
         .beat_keep_i  (beat_keep[k]),
         .wr_valid_i   (wr_valid),
         .wr_entry_i   (entry_of(issue_q[WriteStage].slot, issue_q[WriteStage].ctx)),
-        .v_scaled_o   (v_scaled[k]),
+        .v_clip_o     (v_clip[k]),
         .r_new_o      (r_new[k]),
         .v_new_o      (v_new[k]),
         .r_sat_o      (r_sat[k]),
@@ -268,9 +264,7 @@ module kc_qr_rot
   assign b_square_shifted = ShiftedSquareW'(b_square_q) << {issue_q[WriteStage].shift, 1'b0};
   assign zero_row_value = (b_square_shifted > ShiftedSquareW'(ResMax)) ? ResMax :
       QrResW'(b_square_shifted);
-  assign v_last_scaled = v_scaled[QrBElem];
-  assign v_last = (v_last_scaled > ScaledW'(ElemMax)) ? ElemMax :
-      (v_last_scaled < ScaledW'(ElemMin)) ? ElemMin : QrElemW'(v_last_scaled);
+  assign v_last = v_clip[QrBElem];
   assign v_last_hi = (SplitW + 1)'(v_last >>> SplitW);
   assign v_last_lo = $signed({1'b0, v_last[SplitW-1:0]});
 

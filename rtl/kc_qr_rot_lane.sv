@@ -40,7 +40,7 @@ module kc_qr_rot_lane
     input logic              wr_valid_i,
     input logic [EntryW-1:0] wr_entry_i,
 
-    output logic signed [ScaledW-1:0] v_scaled_o,
+    output logic signed [QrElemW-1:0] v_clip_o,
     output logic signed [QrElemW-1:0] r_new_o,
     output logic signed [QrElemW-1:0] v_new_o,
     output logic                      r_sat_o,
@@ -164,7 +164,7 @@ module kc_qr_rot_lane
     end
   end
 
-  assign v_scaled_o = v_scaled_q;
+  assign v_clip_o = v_clip;
   assign r_new_o = r_new_q;
   assign v_new_o = v_new_q;
   assign r_sat_o = r_sat_q;

@@ -65,15 +65,6 @@ module kc_qr_rstore
     return max2(max2(a, b), c);
   endfunction
 
-  function automatic logic [LenW-1:0] bit_length(input mag_t value);
-    logic [LenW-1:0] length;
-    length = '0;
-    for (int b = 0; b < QrElemW; b++) begin
-      if (value[b]) length = LenW'(b + 1);
-    end
-    return length;
-  endfunction
-
   function automatic logic [QrElemW:0] round_half(input logic [QrOutExpW-1:0] shift);
     return (shift == '0) ? '0 : (QrElemW + 1)'(1) << (shift - QrOutExpW'(1));
   endfunction
@@ -130,12 +121,10 @@ module kc_qr_rstore
   mag_t [MaxGroups-1:0] exp_group_q;
   mag_t exp_max_q[3:4];
   logic [LenW-1:0] exp_z_len_q;
-  logic [LenW-1:0] max_len;
   logic [QrOutExpW-1:0] exp_base_q;
   logic [QrOutExpW-1:0] exp_shift_q[5:6];
   logic signed [FxSumW-1:0] fx_sum;
   logic [QrFxW-1:0] exp_fx_q[4:6];
-  logic [QrElemW:0] max_rounded;
   logic max_carry;
   logic [QrElemW:0] exp_root_rounded_q;
   logic [QrElemW:0] root_shifted;
@@ -376,7 +365,7 @@ module kc_qr_rstore
   always_ff @(posedge clk_i) begin
     if (exp_at[2]) begin
       exp_max_q[3] <= max3(exp_group_q[0], exp_group_q[1], exp_group_q[2]);
-      exp_z_len_q <= bit_length(exp_z_bits_q);
+      exp_z_len_q <= LenW'(bit_length(QrLengthInW'(exp_z_bits_q)));
       exp_half_min_q[3] <= exp_half_min_q[2];
       exp_recip_all_q[3] <= exp_recip_all_q[2];
       exp_root_q[3] <= exp_root_q[2];
@@ -385,14 +374,13 @@ module kc_qr_rstore
   end
 
   // output shift before rounding, and fx
-  assign max_len = bit_length(exp_max_q[3]);
   assign fx_sum = FxSumW'(signed'(QrFxBase)) +
       {{(FxSumW - HalfExpW) {exp_half_min_q[3][HalfExpW-1]}}, exp_half_min_q[3]} -
       FxSumW'(signed'({1'b0, exp_z_len_q}));
 
   always_ff @(posedge clk_i) begin
     if (exp_at[3]) begin
-      exp_base_q <= (max_len > LenW'(QrOutMagW)) ? QrOutExpW'(max_len - LenW'(QrOutMagW)) : '0;
+      exp_base_q <= QrOutExpW'(out_shift_base(QrLengthInW'(exp_max_q[3])));
       exp_max_q[4] <= exp_max_q[3];
       exp_fx_q[4] <= (exp_z_len_q == '0 || !exp_recip_all_q[3]) ? '0 : fx_sum[QrFxW-1:0];
       exp_root_q[4] <= exp_root_q[3];
@@ -401,9 +389,7 @@ module kc_qr_rstore
   end
 
   // one more when the largest value rounds up to 2^15
-  assign max_rounded = {1'b0, exp_max_q[4]} + round_half(exp_base_q);
-  assign max_carry = (exp_base_q != '0) &&
-      ((max_rounded >> (exp_base_q + QrOutExpW'(QrOutMagW))) != '0);
+  assign max_carry = out_shift_carry(QrLengthInW'(exp_max_q[4]), QrLengthW'(exp_base_q));
 
   always_ff @(posedge clk_i) begin
     if (exp_at[4]) begin

@@ -34,15 +34,6 @@ module kc_qr_seq_board
   localparam int unsigned MaskW = QrMaxCols + 1;
   localparam logic [PosW-1:0] PosAll = PosW'(QrMaxCols);
 
-  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
-    logic [QrColW-1:0] col;
-    col = '0;
-    for (int k = QrMaxCols - 1; k >= 0; k--) begin
-      if (mask[k]) col = QrColW'(k);
-    end
-    return col;
-  endfunction
-
   // landing entries
   logic [QrLandEntries-1:0] landed_q, landed_d;
   logic [QrLandEntries-1:0] land_zero_q;

@@ -242,15 +242,6 @@ module kc_qr_seq_slot
     end
   end
 
-  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
-    logic [QrColW-1:0] col;
-    col = '0;
-    for (int k = QrMaxCols - 1; k >= 0; k--) begin
-      if (mask[k]) col = QrColW'(k);
-    end
-    return col;
-  endfunction
-
   // phases
   always_comb begin
     phase_d = phase_q;
