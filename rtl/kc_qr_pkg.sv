@@ -35,7 +35,6 @@ package kc_qr_pkg;
   localparam int unsigned QrMaxShift = 25;
   localparam int unsigned QrNormLimitW = 52;
   localparam int unsigned QrSumW = 37;
-  localparam int unsigned QrRootInW = AccW;
   localparam int unsigned QrResW = 56;
   localparam int unsigned QrXW = 48;
   localparam int unsigned QrBackW = 76;
@@ -264,7 +263,6 @@ package kc_qr_pkg;
     logic signed [QrRecExpW-1:0] r_exp;
     logic signed [QrRecExpW-1:0] x_exp;
     logic [QrOutW-1:0] residual;
-    logic has_writes;
   } kc_qr_job_end_t;
 
   // rank check, sequencer to r store, answered in the next cycle

@@ -86,7 +86,7 @@ module kc_qr_sched_rec
       end
       if (job_end_valid_i && (job_end_tag_i == QrTagW'(t))) begin
         progress_d[t].ended = 1'b1;
-        progress_d[t].needs_write = job_end_i.has_writes;
+        progress_d[t].needs_write = !job_end_i.rd_err;
       end
       if (wr_done_valid_i && (wr_done_i.tag == QrTagW'(t))) begin
         progress_d[t].written   = 1'b1;
@@ -317,7 +317,7 @@ module kc_qr_sched_rec
       rec_end_running_a,
       job_end_valid_i |-> tag_state_q[job_end_tag_i] == TagQueued && !progress_q[job_end_tag_i].early && !progress_q[job_end_tag_i].ended)
   `KC_ASSERT(rec_end_writes_a,
-             job_end_valid_i && progress_q[job_end_tag_i].written |-> job_end_i.has_writes)
+             job_end_valid_i && progress_q[job_end_tag_i].written |-> !job_end_i.rd_err)
   `KC_ASSERT(
       rec_end_x_exp_a,
       job_end_valid_i && (!tag_solve_q[job_end_tag_i] || job_end_i.rank_def) |-> job_end_i.x_exp == '0)

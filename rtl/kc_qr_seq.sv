@@ -252,7 +252,7 @@ module kc_qr_seq
   `KC_ASSERT(seq_release_free_a, job_end_valid_o |-> !bound[job_end_o.slot] && idle[job_end_o.slot])
   `KC_ASSERT(
       seq_release_fields_a,
-      job_end_valid_o && job_end_o.rd_err |-> !job_end_o.has_writes && !job_end_o.rank_def && !job_end_o.sat && (job_end_o.r_exp == '0) && (job_end_o.x_exp == '0) && (job_end_o.residual == '0) && (job_end_o.fail_col == '0))
+      job_end_valid_o && job_end_o.rd_err |-> !job_end_o.rank_def && !job_end_o.sat && (job_end_o.r_exp == '0) && (job_end_o.x_exp == '0) && (job_end_o.residual == '0) && (job_end_o.fail_col == '0))
 
   `KC_COVER(seq_all_bound_c, bound == '1)
   `KC_COVER(seq_err_grant_dropped_c, grant_valid && !issue_ok)

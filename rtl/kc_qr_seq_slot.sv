@@ -237,8 +237,7 @@ module kc_qr_seq_slot
       end_o.sat = sat_q;
       end_o.r_exp = $signed(QrRecExpW'(r_shift_q)) - $signed(QrRecExpW'(shift_q));
       if (full_solve) end_o.x_exp = $signed(QrRecExpW'(x_shift_q)) - $signed(QrRecExpW'(fx_q));
-      end_o.residual   = residual_q;
-      end_o.has_writes = 1'b1;
+      end_o.residual = residual_q;
     end
   end
 

@@ -249,7 +249,6 @@ module tb_kc_qr_sched;
     if (!r.rd_err && !r.rank_def && jobs[index].desc.opcode == QrOpSolve) begin
       r.x_exp = QrRecExpW'($urandom());
     end
-    r.has_writes = !r.rd_err;
     return r;
   endfunction
 
@@ -405,11 +404,11 @@ module tb_kc_qr_sched;
         jobs[index].ended = 1'b1;
         jobs[index].ended_at = cycle;
         jobs[index].result = job_end;
-        jobs[index].needs_write = job_end.has_writes;
+        jobs[index].needs_write = !job_end.rd_err;
         if (jobs[index].written) write_first++;
         slot_job[job_end.slot] = -1;
         slots_held[jobs[index].client]--;
-        if (job_end.has_writes && !jobs[index].write_sent) begin
+        if (!job_end.rd_err && !jobs[index].write_sent) begin
           jobs[index].write_sent = 1'b1;
           write_events.push_back('{due: cycle + 1 + $urandom_range(knobs.write_lag), job: index});
         end
@@ -491,7 +490,7 @@ module tb_kc_qr_sched;
       wr_done.tag = QrTagW'(jobs[write_events[index].job].tag);
       wr_done.wr_err = ($urandom_range(99) < knobs.write_err_percent);
       write_events.delete(index);
-    end else if (end_job >= 0 && job_end.has_writes && !jobs[end_job].write_sent && $urandom_range(
+    end else if (end_job >= 0 && !job_end.rd_err && !jobs[end_job].write_sent && $urandom_range(
             3
         ) == 0) begin
       wr_done_valid = 1'b1;

@@ -604,7 +604,7 @@ module tb_kc_qr_seq;
     if (job[slot].err_row >= 0) begin
       err_jobs++;
       check(
-          e.rd_err && !e.has_writes && !e.rank_def && e.fail_col == 0 && !e.sat && e.r_exp == 0 &&
+          e.rd_err && !e.rank_def && e.fail_col == 0 && !e.sat && e.r_exp == 0 &&
             e.x_exp == 0 && e.residual == 0,
           $sformatf("slot %0d read-error record %p", slot, e));
     end else begin
@@ -625,7 +625,7 @@ module tb_kc_qr_seq;
           job[slot].row_beats == job[slot].cols && job[slot].x_beats == (full ? 1 : 0) &&
             job[slot].backs == (full ? job[slot].cols : 0),
           "every beat and back step issued once");
-      check(!e.rd_err && e.has_writes, "record of a job without read error");
+      check(!e.rd_err, "record of a job without read error");
       check(
           e.rank_def == job[slot].rank_def && (!e.rank_def || int'(e.fail_col) == job[slot].fail_col)
             && (e.rank_def || e.fail_col == 0),
