@@ -35,7 +35,6 @@ package kc_qr_pkg;
   localparam int unsigned QrMaxShift = 25;
   localparam int unsigned QrNormLimitW = 52;
   localparam int unsigned QrSumW = 37;
-  localparam int unsigned QrRootInW = AccW;
   localparam int unsigned QrResW = 56;
   localparam int unsigned QrXW = 48;
   localparam int unsigned QrBackW = 76;
@@ -45,6 +44,11 @@ package kc_qr_pkg;
   localparam int unsigned QrXExpW = 6;
   localparam int unsigned QrRecExpW = 8;
   localparam int unsigned QrBElemOut = 15;
+
+  // returned elements
+  localparam int unsigned QrOutW = 16;
+  localparam int unsigned QrOutMagW = QrOutW - 1;
+  localparam logic [QrOutW-1:0] QrOutMax = QrOutW'((1 << QrOutMagW) - 1);
 
   // fixed offsets from the issue cycle I of an operation
   localparam int unsigned QrOperandAt = 1;
@@ -122,7 +126,7 @@ package kc_qr_pkg;
 
   // record word 1
   typedef struct packed {
-    logic [15:0] residual;
+    logic [QrOutW-1:0]   residual;
     logic [UserTagW-1:0] user_tag;
   } kc_qr_rec_word1_t;
 
@@ -225,7 +229,7 @@ package kc_qr_pkg;
     logic [SlotW-1:0] slot;
     logic [QrOutExpW-1:0] r_shift;
     logic [QrFxW-1:0] fx;
-    logic [15:0] residual;
+    logic [QrOutW-1:0] residual;
     logic sat;
   } kc_qr_exp_t;
 
@@ -264,8 +268,7 @@ package kc_qr_pkg;
     logic sat;
     logic signed [QrRecExpW-1:0] r_exp;
     logic signed [QrRecExpW-1:0] x_exp;
-    logic [15:0] residual;
-    logic has_writes;
+    logic [QrOutW-1:0] residual;
   } kc_qr_job_end_t;
 
   // rank check, sequencer to r store, answered in the next cycle
@@ -288,5 +291,42 @@ package kc_qr_pkg;
     kc_qr_rec_word_t word0;
     kc_qr_rec_word1_t word1;
   } kc_qr_rec_req_t;
+
+  // widest value whose bit length is taken
+  localparam int unsigned QrLengthInW = 64;
+  localparam int unsigned QrLengthW = $clog2(QrLengthInW + 1);
+
+  function automatic logic [QrLengthW-1:0] bit_length(input logic [QrLengthInW-1:0] value);
+    logic [QrLengthW-1:0] length;
+    length = '0;
+    for (int b = 0; b < QrLengthInW; b++) begin
+      if (value[b]) length = QrLengthW'(b + 1);
+    end
+    return length;
+  endfunction
+
+  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
+    logic [QrColW-1:0] col;
+    col = '0;
+    for (int k = QrMaxCols - 1; k >= 0; k--) begin
+      if (mask[k]) col = QrColW'(k);
+    end
+    return col;
+  endfunction
+
+  // output shift of a magnitude, before the round-up
+  function automatic logic [QrLengthW-1:0] out_shift_base(input logic [QrLengthInW-1:0] value);
+    logic [QrLengthW-1:0] length;
+    length = bit_length(value);
+    return (length > QrLengthW'(QrOutMagW)) ? length - QrLengthW'(QrOutMagW) : '0;
+  endfunction
+
+  // one more when the magnitude rounds up to 2^15 at that shift
+  function automatic logic out_shift_carry(input logic [QrLengthInW-1:0] value,
+                                           input logic [QrLengthW-1:0] base);
+    logic [QrLengthInW:0] rounded;
+    rounded = {1'b0, value} + ((base == '0) ? '0 : (QrLengthInW + 1)'(1) << (base - 1'b1));
+    return (base != '0) && ((rounded >> (base + QrLengthW'(QrOutMagW))) != '0);
+  endfunction
 
 endpackage

@@ -44,13 +44,9 @@ module kc_qr_rot
   localparam int unsigned LastStage = ResAddStage;
 
   localparam int unsigned EntryW = SlotW + QrCtxW;
-  localparam int unsigned OutW = 16;
-  localparam int unsigned OutElems = DataW / OutW;
-  localparam int unsigned ScaledW = QrElemW + QrCsW + 1 - QrCsFrac;
+  localparam int unsigned OutElems = DataW / QrOutW;
   localparam int unsigned SplitW = QrElemW / 2;
   localparam int unsigned PartW = 2 * SplitW + 1;
-  localparam logic signed [QrElemW-1:0] ElemMax = QrElemW'((1 << (QrElemW - 1)) - 1);
-  localparam logic signed [QrElemW-1:0] ElemMin = QrElemW'(-(1 << (QrElemW - 1)));
   localparam int unsigned SquareW = 2 * AW;
   localparam int unsigned ShiftedSquareW = SquareW + 2 * ((1 << QrShiftW) - 1);
   localparam logic [QrResW-1:0] ResMax = '1;
@@ -78,7 +74,7 @@ module kc_qr_rot
   /* verilator lint_off UNUSEDSIGNAL */
   logic [QrElems-1:0] v_nonzero;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QrElems-1:0][OutW-1:0] beat_elem;
+  logic [QrElems-1:0][QrOutW-1:0] beat_elem;
   logic [QrElems-1:0] beat_sat;
 
   logic gen_sat_q[ClipStage:SumStage];
@@ -87,11 +83,10 @@ module kc_qr_rot
   logic [SquareW-1:0] b_square_q;
   logic [ShiftedSquareW-1:0] b_square_shifted;
   logic [QrResW-1:0] zero_row_value;
-  // the square of v_8 is taken from lane 8's value before its clip
+  // the square of v_8 takes lane 8's clipped value ahead of its register
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [QrElems-1:0][ScaledW-1:0] v_scaled;
+  logic [QrElems-1:0][QrElemW-1:0] v_clip;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ScaledW-1:0] v_last_scaled;
   logic signed [QrElemW-1:0] v_last;
   logic signed [SplitW:0] v_last_hi, v_last_lo;
   logic signed [PartW-1:0] v_hi_hi_q, v_hi_lo_q, v_lo_lo_q;
@@ -103,7 +98,7 @@ module kc_qr_rot
   logic [SlotW-1:0] beat_slot_q;
   logic [QrColW-1:0] beat_index_q;
   logic beat_last_q;
-  logic [OutElems-1:0][OutW-1:0] beat_data;
+  logic [OutElems-1:0][QrOutW-1:0] beat_data;
 
   function automatic logic [EntryW-1:0] entry_of(input logic [SlotW-1:0] slot,
                                                  input logic [QrCtxW-1:0] ctx);
@@ -174,11 +169,11 @@ module kc_qr_rot
       clip_zero_v[k] = (issue_q[ClipStage].op == QrRotate) && (k == int'(issue_q[ClipStage].col));
       if (k == QrBElem) begin
         move_keep[k] = 1'b1;
-        move_elem[k] = land_data_i[QrBElemOut*OutW+:OutW];
+        move_elem[k] = land_data_i[QrBElemOut*AW+:AW];
         beat_keep[k] = !issue_q[BeatStage-1].empty;
       end else begin
         move_keep[k] = k < int'(issue_q[LandStage].cols);
-        move_elem[k] = land_data_i[k*OutW+:OutW];
+        move_elem[k] = land_data_i[k*AW+:AW];
         beat_keep[k] = !issue_q[BeatStage-1].empty && (k >= int'(issue_q[BeatStage-1].col)) &&
             (k < int'(issue_q[BeatStage-1].cols));
       end
@@ -215,7 +210,7 @@ module kc_qr_rot
         .beat_keep_i  (beat_keep[k]),
         .wr_valid_i   (wr_valid),
         .wr_entry_i   (entry_of(issue_q[WriteStage].slot, issue_q[WriteStage].ctx)),
-        .v_scaled_o   (v_scaled[k]),
+        .v_clip_o     (v_clip[k]),
         .r_new_o      (r_new[k]),
         .v_new_o      (v_new[k]),
         .r_sat_o      (r_sat[k]),
@@ -261,7 +256,7 @@ module kc_qr_rot
   end
 
   // residual term, b^2 << 2 shift of a zero row or v_8^2 of a finished row
-  assign land_b = land_data_i[QrBElemOut*OutW+:OutW];
+  assign land_b = land_data_i[QrBElemOut*AW+:AW];
 
   always_ff @(posedge clk_i) begin
     if (zero_row_at_land) b_square_q <= SquareW'(land_b * land_b);
@@ -270,9 +265,7 @@ module kc_qr_rot
   assign b_square_shifted = ShiftedSquareW'(b_square_q) << {issue_q[WriteStage].shift, 1'b0};
   assign zero_row_value = (b_square_shifted > ShiftedSquareW'(ResMax)) ? ResMax :
       QrResW'(b_square_shifted);
-  assign v_last_scaled = v_scaled[QrBElem];
-  assign v_last = (v_last_scaled > ScaledW'(ElemMax)) ? ElemMax :
-      (v_last_scaled < ScaledW'(ElemMin)) ? ElemMin : QrElemW'(v_last_scaled);
+  assign v_last = v_clip[QrBElem];
   assign v_last_hi = (SplitW + 1)'(v_last >>> SplitW);
   assign v_last_lo = $signed({1'b0, v_last[SplitW-1:0]});
 

@@ -103,7 +103,7 @@ module kc_qr_seq_slot
   logic sat_q, sat_d;
   logic [QrOutExpW-1:0] r_shift_q;
   logic [QrFxW-1:0] fx_q;
-  logic [15:0] residual_q;
+  logic [QrOutW-1:0] residual_q;
   logic [QrXExpW-1:0] x_shift_q;
 
   logic bind_hit, scan_hit, landed_hit, err_hit, rd_done_hit, ctx_wb_hit, exp_hit, back_hit;
@@ -237,19 +237,9 @@ module kc_qr_seq_slot
       end_o.sat = sat_q;
       end_o.r_exp = $signed(QrRecExpW'(r_shift_q)) - $signed(QrRecExpW'(shift_q));
       if (full_solve) end_o.x_exp = $signed(QrRecExpW'(x_shift_q)) - $signed(QrRecExpW'(fx_q));
-      end_o.residual   = residual_q;
-      end_o.has_writes = 1'b1;
+      end_o.residual = residual_q;
     end
   end
-
-  function automatic logic [QrColW-1:0] lowest_col(input logic [QrMaxCols-1:0] mask);
-    logic [QrColW-1:0] col;
-    col = '0;
-    for (int k = QrMaxCols - 1; k >= 0; k--) begin
-      if (mask[k]) col = QrColW'(k);
-    end
-    return col;
-  endfunction
 
   // phases
   always_comb begin
