@@ -44,8 +44,38 @@ UNIT_FILES = [
     "kc_chol.sv",
 ]
 
+# kc_ring, kc_regs and the other shared units are drawn for kc_chol only
+QR_UNIT_FILES = [
+    "kc_qr_desc.sv",
+    "kc_qr_sched_rr.sv",
+    "kc_qr_sched_drr.sv",
+    "kc_qr_sched_rec.sv",
+    "kc_qr_sched.sv",
+    "kc_qr_dma_rd.sv",
+    "kc_qr_dma_scan.sv",
+    "kc_qr_dma_land.sv",
+    "kc_qr_dma_wr.sv",
+    "kc_qr_dma.sv",
+    "kc_qr_seq_board.sv",
+    "kc_qr_seq_slot.sv",
+    "kc_qr_seq.sv",
+    "kc_qr_gen.sv",
+    "kc_qr_rot_lane.sv",
+    "kc_qr_rot.sv",
+    "kc_qr_rstore.sv",
+    "kc_qr_back_step.sv",
+    "kc_qr_back.sv",
+    "kc_qr.sv",
+]
+
 PER_CLASS = 15
 PER_FILE = 4
+
+# each block has its own units, build check, id prefix and seed
+BLOCKS = {
+    "chol": {"units": UNIT_FILES, "file_list": "kc_chol.f", "top": "kc_chol", "prefix": "m", "seed": "kc-mutants"},
+    "qr": {"units": QR_UNIT_FILES, "file_list": "kc_qr.f", "top": "kc_qr", "prefix": "q", "seed": "kc-qr-mutants"},
+}
 
 OPERATORS = [
     "invert-condition",
@@ -85,6 +115,32 @@ UNIT_TARGETS = {
     "kc_scale_lane.sv": "test-dot",
 }
 
+# every QR unit but the descriptor decoder and the top has a testbench of its own
+QR_UNIT_TARGETS = {
+    "kc_qr_sched_rr.sv": "test-qr-sched",
+    "kc_qr_sched_drr.sv": "test-qr-sched",
+    "kc_qr_sched_rec.sv": "test-qr-sched",
+    "kc_qr_sched.sv": "test-qr-sched",
+    "kc_qr_dma_rd.sv": "test-qr-dma",
+    "kc_qr_dma_scan.sv": "test-qr-dma",
+    "kc_qr_dma_land.sv": "test-qr-dma",
+    "kc_qr_dma_wr.sv": "test-qr-dma",
+    "kc_qr_dma.sv": "test-qr-dma",
+    "kc_qr_seq_board.sv": "test-qr-seq",
+    "kc_qr_seq_slot.sv": "test-qr-seq",
+    "kc_qr_seq.sv": "test-qr-seq",
+    "kc_qr_gen.sv": "test-qr-gen",
+    "kc_qr_rot_lane.sv": "test-qr-rot",
+    "kc_qr_rot.sv": "test-qr-rot",
+    "kc_qr_rstore.sv": "test-qr-rstore",
+    "kc_qr_back_step.sv": "test-qr-back",
+    "kc_qr_back.sv": "test-qr-back",
+}
+QR_TOP_FILTERS = {
+    "kc_qr_desc.sv": "test_qr_bad_descriptors",
+    "kc_qr.sv": "test_qr_sizes",
+}
+
 # classification
 CONTROL_WORDS = re.compile(
     r"valid|ready|fire|_go\b|^go\b|pend|phase|state|cnt|count|credit|busy|enable|_en\b|halt|drain"
@@ -99,6 +155,13 @@ DATA_WORDS = re.compile(
     r"|sq|rcp|wide|d0|shift|a00|bcast|half|word|resid|diag|pivot|eps|strb|len|_start\b|row\b"
     r"|column|offset|bytes|base|limit|y\d"
 )
+
+# QR values often have one-letter names (r, z, x, p, y, c, s), which the words above miss
+QR_DATA_WORDS = re.compile(
+    r"(^|_)[rzxpycstv](\d*)(_|$)|elem|clip|wide|sum|diff|dot|root|norm|_exp|exp_|^exp|fx|shift|high|low|_lo\b"
+    r"|_hi\b|abs|scaled|mag|prod|value|data|addr|line|word|bits|epsilon|weight|cost|rank|nonzero|sat\b|_row|_col\b"
+)
+QR_CONTROL_WORDS = re.compile(r"valid|ready|phase|state|grant|done|last|err|hit|mask|busy|full|empty|pend|fire|_en\b")
 
 SKIP_START = re.compile(
     r"^\s*(//|`|\.|\)|localparam|parameter|typedef|import|module|endmodule|function|endfunction"
@@ -133,13 +196,13 @@ def added_lines(since, files):
     return added
 
 
-def candidates(only=None):
+def candidates(only=None, units=UNIT_FILES):
     """Statement lines outside port lists and declarations, in file order.
 
     With only, a map from file name to line numbers, other lines and files are left out.
     """
     found = []
-    for name in UNIT_FILES:
+    for name in units:
         if only is not None and name not in only:
             continue
         in_header = False
@@ -274,10 +337,14 @@ def outside_brackets(text):
     return "".join(kept)
 
 
-def classify(line, name=None, number=None):
+def classify(line, name=None, number=None, block=None):
     _, zone, _, lhs = zone_of(line)
     if not lhs and name and not re.search(r"\bif\s*\(", line):
         lhs = statement_lhs(name, number)
+    if lhs and block is BLOCKS["qr"]:
+        last = re.findall(r"[A-Za-z_]\w*", outside_brackets(lhs))[-1]
+        if QR_DATA_WORDS.search(last) and not QR_CONTROL_WORDS.search(last):
+            return "datapath"
     if not lhs:
         if re.search(r"\bif\s*\(", line):
             return "control"
@@ -457,7 +524,7 @@ def shuffled(items, seed, scratch):
 # build check on a copy
 
 
-def builds(name, number, new_line, scratch):
+def builds(name, number, new_line, scratch, block):
     copy = scratch / "rtl"
     if copy.exists():
         shutil.rmtree(copy)
@@ -466,7 +533,7 @@ def builds(name, number, new_line, scratch):
     lines[number - 1] = new_line + "\n"
     (copy / name).write_text("".join(lines))
     result = subprocess.run(
-        ["slang", "-q", f"-I{copy}", "-F", str(copy / "kc_chol.f"), "--top", "kc_chol"],
+        ["slang", "-q", f"-I{copy}", "-F", str(copy / block["file_list"]), "--top", block["top"]],
         capture_output=True,
         text=True,
         cwd=copy,
@@ -474,7 +541,11 @@ def builds(name, number, new_line, scratch):
     return result.returncode == 0
 
 
-def target_of(name):
+def target_of(name, block):
+    if block["prefix"] == "q":
+        if name in QR_UNIT_TARGETS:
+            return QR_UNIT_TARGETS[name], ""
+        return "test-qr", QR_TOP_FILTERS[name]
     if name in UNIT_TARGETS:
         return UNIT_TARGETS[name], ""
     return "test-top", TOP_FILTERS[FILE_GROUP.get(name, "compute")]
@@ -495,38 +566,41 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(round_number, per_class, scratch, only=None):
+def draw(round_number, per_class, scratch, block, only=None):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
-    pool = {f"{name}:{number}": (name, number, raw) for name, number, raw in candidates(only)}
-    order = shuffled(sorted(pool), f"kc-mutants-round-{round_number}", scratch)
+    pool = {f"{name}:{number}": (name, number, raw) for name, number, raw in candidates(only, block["units"])}
+    seed = f"{block['seed']}-round-{round_number}"
+    order = shuffled(sorted(pool), seed, scratch)
 
     count = {"control": 0, "datapath": 0}
     per_file = {}
     for r in rows:
         per_file[r["file"]] = per_file.get(r["file"], 0) + 1
     new_rows = []
-    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    prefix = block["prefix"]
+    own = [int(r["id"][len(prefix):]) for r in rows if re.fullmatch(rf"{prefix}\d+", r["id"])]
+    next_id = max(own, default=0) + 1
     for key in order:
         name, number, raw = pool[key]
         if (f"rtl/{name}", number) in taken:
             continue
-        kind = classify(raw, name, number)
+        kind = classify(raw, name, number, block)
         if count[kind] >= per_class or per_file.get(f"rtl/{name}", 0) >= PER_FILE * round_number:
             continue
         options = mutations(raw)
         if not options:
             continue
         names = [o[0] for o in options]
-        pick = shuffled(names, f"kc-mutants-round-{round_number}-{key}", scratch)[0]
+        pick = shuffled(names, f"{seed}-{key}", scratch)[0]
         new_line = dict(options)[pick]
-        if not builds(name, number, new_line, scratch):
+        if not builds(name, number, new_line, scratch, block):
             print(f"skipped {key}: {pick} does not build", file=sys.stderr)
             continue
-        target, test_filter = target_of(name)
+        target, test_filter = target_of(name, block)
         new_rows.append(
             {
-                "id": f"m{next_id:02d}",
+                "id": f"{prefix}{next_id:02d}",
                 "file": f"rtl/{name}",
                 "line": number,
                 "old": raw.strip(),
@@ -548,6 +622,7 @@ def draw(round_number, per_class, scratch, only=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="chol", help="block whose units are drawn")
     parser.add_argument("--round", type=int, default=1, help="draw number, 1 for the first table")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and their class")
@@ -557,26 +632,30 @@ def main():
     )
     args = parser.parse_args()
 
+    block = BLOCKS[args.block]
+    units = block["units"]
     only = None
     if args.files and not args.since:
         parser.error("--files needs --since")
     if args.since:
-        files = args.files or UNIT_FILES
-        unknown = [f for f in files if Path(f).name not in UNIT_FILES]
+        files = args.files or units
+        unknown = [f for f in files if Path(f).name not in units]
         if unknown:
             parser.error(f"not a unit file: {' '.join(unknown)}")
         only = added_lines(args.since, files)
 
     if args.list:
-        for name, number, raw in candidates(only):
-            print(f"{classify(raw, name, number):8s} {name}:{number}: {raw.strip()}")
+        for name, number, raw in candidates(only, units):
+            print(f"{classify(raw, name, number, block):8s} {name}:{number}: {raw.strip()}")
         return 0
 
-    if args.round == 1 and read_table():
-        print(f"{TABLE} exists; later draws only add rows (use --round 2 or above)", file=sys.stderr)
+    drawn = [r for r in read_table() if re.fullmatch(rf"{block['prefix']}\d+", r["id"])]
+    if args.round == 1 and drawn:
+        print(f"{TABLE} holds rows of {args.block}; later draws only add rows (use --round 2 or above)",
+              file=sys.stderr)
         return 1
     with tempfile.TemporaryDirectory() as scratch:
-        rows = draw(args.round, args.per_class, Path(scratch), only)
+        rows = draw(args.round, args.per_class, Path(scratch), block, only)
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE}")
     return 0
