@@ -24,9 +24,12 @@ BUILD_ERROR = re.compile(r"^\S+:\d+:(?:\d+:)? (?:error|fatal)\b.*$", re.MULTILIN
 ERROR_LINE = re.compile(r"^ERROR: \S+:\d+: .*$", re.MULTILINE)
 
 
+BLOCK_PREFIX = {"chol": "m", "qr": "q"}
+
+
 def proof_of(row):
     """The equivalence script named in the waiver column, if the row is closed by a proof."""
-    match = re.search(r"\b(m\w+\.ys)\b", row.get("waiver", ""))
+    match = re.search(r"\b([mq]\d+\.(?:ys|sby))\b", row.get("waiver", ""))
     return Path(__file__).with_name(match.group(1)) if match else None
 
 
@@ -34,11 +37,20 @@ def is_waiver(row):
     return bool(row.get("waiver")) and proof_of(row) is None
 
 
-def prove(row, folder):
+def prove(row, folder, timeout):
     script = proof_of(row)
+
+    # sby resolves its file list from where the script lies, so it runs from a copy in the mutant folder
+    if script.suffix == ".sby":
+        shutil.copy2(script, folder / script.name)
+        command = ["sby", "-f", script.name]
+    else:
+        command = ["yosys", "-q", "-s", str(script)]
     with (folder / "proof.log").open("w") as log:
-        result = subprocess.run(["yosys", "-q", "-s", str(script)], cwd=folder, stdout=log,
-                                stderr=subprocess.STDOUT)
+        try:
+            result = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "survived", f"{script.name} timed out after {timeout:.0f} s"
     if result.returncode == 0:
         return "equivalent", f"proved by {script.name}"
     return "survived", f"{script.name} failed, see {folder / 'proof.log'}"
@@ -197,7 +209,7 @@ def run_one(row, base, timeout, venv):
                 process.wait()
     result, detail = judge(folder, process.returncode, timed_out, early)
     if result == "survived" and proof_of(row):
-        result, detail = prove(row, folder)
+        result, detail = prove(row, folder, timeout)
     return row, result, detail, time.monotonic() - start
 
 
@@ -209,11 +221,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock seconds per mutant")
     parser.add_argument("--only", nargs="*", help="ids to run")
+    parser.add_argument("--block", choices=sorted(BLOCK_PREFIX), help="run the rows of one block only")
     parser.add_argument("--baseline", action="store_true", help="also run every target unmutated")
     args = parser.parse_args()
 
     rows = read_table(args.table)
     pairs = {(r["target"], r["filter"]) for r in rows}
+    if args.block:
+        rows = [r for r in rows if re.fullmatch(rf"{BLOCK_PREFIX[args.block]}\d+", r["id"])]
+        pairs = {(r["target"], r["filter"]) for r in rows}
     if args.only is not None:
         rows = [r for r in rows if r["id"] in args.only]
     if args.baseline:
@@ -221,7 +237,7 @@ def main():
             rows.insert(index, {"id": f"base{index}", "file": "", "line": "", "old": "", "new": "",
                                 "operator": "", "class": "", "target": target,
                                 "filter": test_filter, "waiver": ""})
-    waived = [r["id"] for r in rows if is_waiver(r)]
+    waived = [r["id"] for r in read_table(args.table) if is_waiver(r)]
     if len(waived) > MAX_WAIVERS:
         print(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
         return 2
@@ -244,11 +260,11 @@ def main():
             result, detail = "waived", row["waiver"]
         shown.append((row, result, detail, seconds))
 
-    header = f"{'id':6} {'file':24} {'line':>4} {'class':8} {'target':12} {'result':14} {'time':>5}  detail"
+    header = f"{'id':6} {'file':24} {'line':>4} {'class':8} {'target':15} {'result':14} {'time':>5}  detail"
     print(header)
     print("-" * len(header))
     for row, result, detail, seconds in shown:
-        print(f"{row['id']:6} {row['file'][4:]:24} {row['line']:>4} {row['class']:8} {row['target']:12} "
+        print(f"{row['id']:6} {row['file'][4:]:24} {row['line']:>4} {row['class']:8} {row['target']:15} "
               f"{result:14} {seconds:5.0f}  {detail}")
     with (args.build / "results.csv").open("w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
