@@ -7,3 +7,10 @@ mutants: venv
 
 test-mutants: venv
 	$(call run_top,test_kc_mutants,mutant_tests)
+
+# sharper QR tests that catch mutants the suites miss
+.PHONY: test-qr-mutants
+test: test-qr-mutants
+
+test-qr-mutants: venv
+	$(call run_qr,test_kc_qr_mutants,qr_mutants)
