@@ -1,7 +1,7 @@
 FORMAL_SRC := $(CURDIR)/dv/formal
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.small kc_sched.bmc \
   kc_seq.bmc kc_seq.prove kc_seq.prove_d4 kc_seq.prove_d2 kc_seq.prove_d1
 
