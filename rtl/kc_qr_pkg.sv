@@ -26,6 +26,10 @@ package kc_qr_pkg;
   localparam int unsigned QrTagW = $clog2(QrNumTags);
   localparam int unsigned QrCostW = QrRowsW + QrColsW;
 
+  // issues of an m x n job at most: a move and n steps per row, then root, exponents,
+  // n reciprocals, n back steps, n row beats and the x beat
+  localparam int unsigned QrMaxJobIssues = (QrMaxRows + 3) * (QrMaxCols + 1);
+
   // number formats
   localparam int unsigned QrElemW = 28;
   localparam int unsigned QrCsW = 24;
@@ -258,6 +262,7 @@ package kc_qr_pkg;
   // slot finished, sequencer to scheduler
   typedef struct packed {
     logic [SlotW-1:0] slot;
+    logic [QrCostW-1:0] issues;
     logic rd_err;
     logic rank_def;
     logic [QrColW-1:0] fail_col;

@@ -11,7 +11,10 @@ module kc_qr_sched_rec
     input  logic            [ QrTagW-1:0] dispatch_tag_i,
     input  kc_qr_job_desc_t               dispatch_desc_i,
     input  logic                          job_end_valid_i,
+    // the issue count goes to the deficits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kc_qr_job_end_t                job_end_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            [ QrTagW-1:0] job_end_tag_i,
     input  logic                          wr_done_valid_i,
     input  kc_qr_wr_done_t                wr_done_i,

@@ -86,6 +86,7 @@ module kc_qr_seq_slot
 
   // progress
   logic [CountW-1:0] count_q;
+  logic [QrCostW-1:0] issues_q;
   logic rd_err_q, rd_err_d;
   logic rd_done_q, rd_done_d;
   logic rank_sent_q, rank_sent_d;
@@ -229,6 +230,7 @@ module kc_qr_seq_slot
   always_comb begin
     end_o = '0;
     end_o.slot = SlotId;
+    end_o.issues = issues_q;
     end_o.rd_err = 1'b1;
     if (!rd_err_q) begin
       end_o.rd_err = 1'b0;
@@ -337,6 +339,7 @@ module kc_qr_seq_slot
     if (!rst_ni) begin
       phase_q      <= PhIdle;
       count_q      <= '0;
+      issues_q     <= '0;
       rd_err_q     <= 1'b0;
       rd_done_q    <= 1'b0;
       rank_sent_q  <= 1'b0;
@@ -358,6 +361,7 @@ module kc_qr_seq_slot
     end else begin
       phase_q      <= phase_d;
       count_q      <= count_q + CountW'(grant_i) - CountW'(done_i);
+      issues_q     <= bind_hit ? '0 : issues_q + QrCostW'(grant_i);
       rd_err_q     <= rd_err_d;
       rd_done_q    <= rd_done_d;
       rank_sent_q  <= rank_sent_d;
@@ -412,6 +416,8 @@ module kc_qr_seq_slot
   // operations of this slot
   `KC_ASSERT(slot_grant_cand_a, grant_i |-> cand_o && bound_o)
   `KC_ASSERT(slot_count_range_a, count_q <= CountW'(QrDoneAt))
+  `KC_ASSERT(slot_issues_range_a,
+             bound_o |-> int'(issues_q) <= (int'(rows_q) + 3) * (int'(cols_q) + 1))
   `KC_ASSERT(slot_done_flight_a, done_i |-> count_q != '0)
   `KC_ASSERT(slot_row_not_busy_a,
              grant_i && (issue_o.op == QrWbRow || issue_o.op == QrBack) |-> !busy[issue_o.col])

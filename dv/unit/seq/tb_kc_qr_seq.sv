@@ -58,6 +58,7 @@ module tb_kc_qr_seq;
     longint exp_w;
     longint back_w;
     longint last_issue;
+    int issued;
     // progress
     int next_move;
     int landed_rows;
@@ -377,6 +378,7 @@ module tb_kc_qr_seq;
     job[slot].exp_w = -1;
     job[slot].back_w = -1;
     job[slot].last_issue = -100;
+    job[slot].issued = 0;
     job[slot].next_move = 0;
     job[slot].landed_rows = 0;
     job[slot].err_sent = 1'b0;
@@ -429,6 +431,7 @@ module tb_kc_qr_seq;
       fail($sformatf("issue %s for unbound slot %0d", op.op.name(), slot));
       return;
     end
+    job[slot].issued++;
     if (job[slot].err_t >= 0 && cycle > job[slot].err_t) begin
       fail($sformatf("issue %s for slot %0d after its read error", op.op.name(), slot));
     end
@@ -596,6 +599,10 @@ module tb_kc_qr_seq;
       return;
     end
     check(job[slot].rd_done_sent, "job end before the end of the reads");
+    check(int'(e.issues) == job[slot].issued, $sformatf(
+          "slot %0d reports %0d issues, %0d seen", slot, e.issues, job[slot].issued));
+    check(job[slot].issued <= (job[slot].rows + 3) * (job[slot].cols + 1), $sformatf(
+          "slot %0d took %0d issues, more than its charge", slot, job[slot].issued));
     foreach (pending[n]) begin
       if (pending[n].slot == slot && pending[n].kind inside {EvCtxWb, EvExp, EvBack, EvBeat}) begin
         fail($sformatf("slot %0d released with %s in flight", slot, pending[n].kind.name()));
