@@ -39,6 +39,7 @@ module kc_qr_sched
   logic [NumClients-1:0][SlotCountW-1:0] slots_held_q;
   logic [NumSlots-1:0][QrTagW-1:0] slot_tag_q;
   logic [NumSlots-1:0][ClientW-1:0] slot_client_q;
+  logic [NumSlots-1:0][QrCostW-1:0] slot_cost_q;
 
   // slot released this cycle, offered again at once
   logic [NumSlots-1:0] slot_open;
@@ -100,6 +101,12 @@ module kc_qr_sched
     end
   end
 
+  // A job is charged the most issues it can take, and the unused ones are refunded at its end.
+  function automatic logic [QrCostW-1:0] most_issues(input logic [QrRowsW-1:0] rows,
+                                                     input logic [QrColsW-1:0] cols);
+    return (QrCostW'(rows) + QrCostW'(3)) * (QrCostW'(cols) + QrCostW'(1));
+  endfunction
+
   // queue heads
   logic [NumClients-1:0] good;
   logic [NumClients-1:0] work;
@@ -112,7 +119,7 @@ module kc_qr_sched
     for (int c = 0; c < NumClients; c++) begin
       good[c]   = (desc_i[c].pre_status == StDone);
       // a refused head is charged 1, because its rows and cols can be anything
-      cost[c]   = good[c] ? QrCostW'(desc_i[c].rows) * QrCostW'(desc_i[c].cols) : QrCostW'(1);
+      cost[c]   = good[c] ? most_issues(desc_i[c].rows, desc_i[c].cols) : QrCostW'(1);
       work[c]   = desc_valid_i[c] && cfg_i[c].enable && !cfg_i[c].halted;
       ready[c]  = work[c] && tag_ok[c] && (!good[c] || slot_ok[c]);
       urgent[c] = ready[c] && (slots_held_q[c] < SlotCountW'(GuaranteedSlots));
@@ -126,6 +133,8 @@ module kc_qr_sched
   kc_qr_job_desc_t winner_desc;
   logic winner_good;
   logic take_slot;
+  logic [NumClients-1:0] refund_valid_q;
+  logic [QrCostW-1:0] refund_q;
 
   kc_qr_sched_drr u_drr (
       .clk_i         (clk_i),
@@ -135,6 +144,8 @@ module kc_qr_sched
       .ready_i       (ready),
       .urgent_i      (urgent),
       .cost_i        (cost),
+      .refund_valid_i(refund_valid_q),
+      .refund_i      (refund_q),
       .grant_valid_o (dispatch),
       .grant_client_o(winner)
   );
@@ -235,6 +246,7 @@ module kc_qr_sched
       free_slots_q <= SlotCountW'(NumSlots);
       slot_tag_q <= '0;
       slot_client_q <= '0;
+      slot_cost_q <= '0;
     end else begin
       if (release_valid) tag_free_q[release_tag] <= 1'b1;
       if (dispatch) tag_free_q[new_tag] <= 1'b0;
@@ -245,6 +257,7 @@ module kc_qr_sched
         slot_free_q[new_slot] <= 1'b0;
         slot_tag_q[new_slot] <= new_tag;
         slot_client_q[new_slot] <= winner;
+        slot_cost_q[new_slot] <= cost[winner];
       end
       free_slots_q <= open_count - SlotCountW'(take_slot);
     end
@@ -265,6 +278,17 @@ module kc_qr_sched
     slot_taken[winner] = take_slot;
     tag_returned[rec_req_o.client] = release_valid;
     slot_returned[end_client] = job_end_valid_i;
+  end
+
+  // unused issues of an ended job, returned to its client in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refund_valid_q <= '0;
+      refund_q       <= '0;
+    end else begin
+      refund_valid_q <= slot_returned;
+      if (job_end_valid_i) refund_q <= slot_cost_q[job_end_i.slot] - job_end_i.issues;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,7 +412,7 @@ module kc_qr_sched
   `KC_ASSERT(dispatch_enabled_a, dispatch |-> cfg_i[winner].enable && !cfg_i[winner].halted)
   `KC_ASSERT(dispatch_tag_free_a, dispatch |-> tag_free_q[new_tag])
   `KC_ASSERT(dispatch_slot_open_a, take_slot |-> slot_open[new_slot])
-  `KC_ASSERT(dispatch_cost_a, take_slot |-> cost[winner] <= QrCostW'(QrMaxRows * QrMaxCols))
+  `KC_ASSERT(dispatch_cost_a, take_slot |-> cost[winner] <= QrCostW'(QrMaxJobIssues))
   `KC_ASSERT(bind_slot_held_a, bind_valid_o |-> !slot_free_q[bind_o.slot])
   `KC_ASSERT(bind_tag_held_a, bind_valid_o |-> !tag_free_q[bind_o.tag])
 
@@ -400,6 +424,7 @@ module kc_qr_sched
 
   // events from other units
   `KC_ASSERT(job_end_bound_a, job_end_valid_i |-> !slot_free_q[job_end_i.slot])
+  `KC_ASSERT(job_end_issues_a, job_end_valid_i |-> job_end_i.issues <= slot_cost_q[job_end_i.slot])
   `KC_ASSERT(release_held_a, release_valid |-> !tag_free_q[release_tag])
   `KC_ASSERT_KNOWN(job_end_valid_known_a, job_end_valid_i)
   `KC_ASSERT_KNOWN(wr_done_valid_known_a, wr_done_valid_i)

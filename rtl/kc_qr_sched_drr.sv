@@ -11,14 +11,17 @@ module kc_qr_sched_drr
     input  logic [NumClients-1:0]              ready_i,
     input  logic [NumClients-1:0]              urgent_i,
     input  logic [NumClients-1:0][QrCostW-1:0] cost_i,
+    input  logic [NumClients-1:0]              refund_valid_i,
+    input  logic [   QrCostW-1:0]              refund_i,
     output logic                               grant_valid_o,
     output logic [   ClientW-1:0]              grant_client_o
 );
 
-  // one quantum pays the largest job, m x n = 512
-  localparam int unsigned MaxJobCost = QrMaxRows * QrMaxCols;
-  localparam int unsigned QuantumShift = $clog2(MaxJobCost);
-  localparam int unsigned MaxQuantum = ((1 << WeightW) - 1) * MaxJobCost;
+  // A quantum is 512 issues per unit of weight, so a weight-1 client pays a job of over 512
+  // issues from two refills.
+  localparam int unsigned MaxJobCost = QrMaxJobIssues;
+  localparam int unsigned QuantumShift = 9;
+  localparam int unsigned MaxQuantum = ((1 << WeightW) - 1) << QuantumShift;
   localparam int unsigned CreditLimit = MaxQuantum + MaxJobCost;
   localparam int unsigned DeficitW = $clog2(CreditLimit) + 2;
 
@@ -80,25 +83,33 @@ module kc_qr_sched_drr
   end
 
   // deficits
+  deficit_t [NumClients-1:0] quantum;
+
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       logic [WeightW-1:0] weight;
-      deficit_t quantum;
+      deficit_t returned;
+      deficit_t base;
       deficit_t topped;
       deficit_t charged;
 
       // a weight of 0 is never written, and counts as 1 to keep every client moving
       weight = (weight_i[c] == '0) ? WeightW'(1) : weight_i[c];
-      quantum = deficit_t'({weight, QuantumShift'(0)});
-      topped = deficit_q[c] + quantum;
-      charged = deficit_q[c] - deficit_t'(cost_i[c]);
+      quantum[c] = deficit_t'({weight, QuantumShift'(0)});
 
-      deficit_d[c] = deficit_q[c];
+      // the refund is added ahead of the grant select to keep its adder off the grant path
+      returned = deficit_q[c] + deficit_t'(refund_i);
+      base = !refund_valid_i[c] ? deficit_q[c] :
+          (returned > deficit_t'(CreditLimit)) ? deficit_t'(CreditLimit) : returned;
+      topped = base + quantum[c];
+      charged = base - deficit_t'(cost_i[c]);
+
+      deficit_d[c] = base;
       if (refill) begin
         if (work_i[c]) begin
-          deficit_d[c] = (topped > quantum + deficit_t'(MaxJobCost)) ?
-              quantum + deficit_t'(MaxJobCost) : topped;
-        end else if (deficit_q[c] > 0) begin
+          deficit_d[c] = (topped > quantum[c] + deficit_t'(MaxJobCost)) ?
+              quantum[c] + deficit_t'(MaxJobCost) : topped;
+        end else if (base > 0) begin
           deficit_d[c] = '0;
         end
       end else if (grant_valid_o && (grant_client_o == ClientW'(c))) begin
@@ -132,16 +143,25 @@ module kc_qr_sched_drr
     `KC_ASSERT(drr_settle_once_a, settling[c] && !granted[c] |=> cost_known_q[c])
   end
 
+  // every grant is charged, served-first ones too
+  for (genvar c = 0; c < NumClients; c++) begin : g_charged
+    `KC_ASSERT(drr_grant_charged_a,
+               granted[c] && !refund_valid_i[c] && (deficit_q[c] > DebtLimit)
+               |=> deficit_q[c] < $past(
+                   deficit_q[c]
+               ))
+  end
+
   // deficit range
   for (genvar c = 0; c < NumClients; c++) begin : g_range
     `KC_ASSERT(drr_deficit_range_a,
                deficit_q[c] >= DebtLimit && deficit_q[c] <= deficit_t'(CreditLimit))
   end
 
-  // a refill always lets a client out of debt pay its next job
+  // a refill lets a client out of debt pay a next job of up to its quantum
   for (genvar c = 0; c < NumClients; c++) begin : g_refill
     `KC_ASSERT(drr_refill_pays_a,
-               refill && work_i[c] && (deficit_q[c] >= 0) && (cost_i[c] <= QrCostW'(MaxJobCost))
+               refill && work_i[c] && (deficit_q[c] >= 0) && (deficit_t'(cost_i[c]) <= quantum[c])
                |=> deficit_q[c] >= deficit_t'($past(
                    cost_i[c]
                )))

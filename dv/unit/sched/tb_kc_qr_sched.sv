@@ -24,6 +24,7 @@ module tb_kc_qr_sched;
     bit written;
     longint written_at;
     bit write_err;
+    int issues;
     kc_qr_job_end_t result;
   } job_t;
 
@@ -41,6 +42,7 @@ module tb_kc_qr_sched;
     int ready_percent;
     int gap_percent;
     int toggle_percent;
+    bit usage_by_client;
   } knobs_t;
 
   logic clk_i = 1'b0;
@@ -152,8 +154,18 @@ module tb_kc_qr_sched;
     return d;
   endfunction
 
+  // charge at dispatch, the most issues an m x n job can take
   function automatic int cost_of(kc_qr_job_desc_t d);
-    return (d.pre_status == StDone) ? int'(d.rows) * int'(d.cols) : 1;
+    return (d.pre_status == StDone) ? (int'(d.rows) + 3) * (int'(d.cols) + 1) : 1;
+  endfunction
+
+  // Issues the job will report at its end. In the share phase client c uses 4 - c quarters of its
+  // charge, so the shares hold only if the unused issues are refunded. The lightest users have the
+  // lowest weights, which keeps the two-slot guarantee below their shares.
+  function automatic int issues_of(kc_qr_job_desc_t d, int client);
+    if (d.pre_status != StDone) return 0;
+    if (knobs.usage_by_client) return cost_of(d) * (NumClients - client) / NumClients;
+    return $urandom_range(cost_of(d));
   endfunction
 
   // resource rules from the client's point of view
@@ -239,6 +251,7 @@ module tb_kc_qr_sched;
     kc_qr_job_end_t r;
     r = '0;
     r.slot = SlotW'(jobs[index].slot);
+    r.issues = QrCostW'(jobs[index].issues);
     r.fail_col = QrColW'($urandom());
     r.sat = $urandom_range(1);
     r.r_exp = QrRecExpW'($urandom());
@@ -316,10 +329,7 @@ module tb_kc_qr_sched;
                                +
                                knobs.duration_per_cost
                                *
-                               cost_of
-                               (
-                                   job.desc
-                               ) / 64 + $urandom_range(
+                               job.issues / 64 + $urandom_range(
                                    knobs.duration_spread
                                ),
                                job: pending_bind});
@@ -362,6 +372,7 @@ module tb_kc_qr_sched;
             written: 0,
             written_at: 0,
             write_err: 0,
+            issues: issues_of(desc[winner], winner),
             result: '0
         };
         jobs.push_back(job);
@@ -402,6 +413,9 @@ module tb_kc_qr_sched;
       if (job_end_valid) begin
         int index;
         index = slot_job[job_end.slot];
+        if (measuring) begin
+          cost_served[jobs[index].client] -= cost_of(jobs[index].desc) - jobs[index].issues;
+        end
         jobs[index].ended = 1'b1;
         jobs[index].ended_at = cycle;
         jobs[index].result = job_end;
@@ -581,7 +595,8 @@ module tb_kc_qr_sched;
         write_lag: 30,
         ready_percent: 70,
         gap_percent: 5,
-        toggle_percent: 8
+        toggle_percent: 8,
+        usage_by_client: 0
     };
     clear_model();
     for (int c = 0; c < NumClients; c++) begin
@@ -643,13 +658,14 @@ module tb_kc_qr_sched;
         read_err_percent: 0,
         write_err_percent: 0,
         rank_def_percent: 0,
-        duration_base: 20,
+        duration_base: 40,
         duration_per_cost: 64,
         duration_spread: 0,
         write_lag: 4,
         ready_percent: 100,
         gap_percent: 0,
-        toggle_percent: 0
+        toggle_percent: 0,
+        usage_by_client: 1
     };
     weight <= {4'd1, 4'd1, 4'd2, 4'd4};
     for (int c = 0; c < NumClients; c++) feeding[c] <= 1'b1;
@@ -666,8 +682,8 @@ module tb_kc_qr_sched;
         int got;
         expected = 1000 * int'(weight[c]) / 8;
         got = int'(1000 * cost_served[c] / total);
-        $display("client %0d weight %0d: cost share %0d per mille, weight share %0d", c, weight[c],
-                 got, expected);
+        $display("client %0d weight %0d: charged issue share %0d per mille, weight share %0d", c,
+                 weight[c], got, expected);
         if (got * 100 < expected * (100 - ShareTolerancePercent) ||
             got * 100 > expected * (100 + ShareTolerancePercent))
           fail($sformatf("client %0d share %0d per mille, weight gives %0d", c, got, expected));
