@@ -56,8 +56,8 @@ Units
        ``kc_qr_desc`` decodes the QR descriptor for the shared rings
    * - Job scheduler
      - ``kc_qr_sched``
-     - DRR by weight over the 16 slots with cost m x n, two-slot guarantee,
-       two kept slots, job tags, ring-order records
+     - DRR by weight over the 16 slots charged in issues, two-slot
+       guarantee, two kept slots, job tags, ring-order records
    * - DMA
      - ``kc_qr_dma``
      - read contexts, descriptor fetch, scan and column squares, landing
@@ -115,6 +115,29 @@ When the last beat has left the pipeline and the DMA has ended every read of
 the job, the sequencer reports the end of the job and the slot is free for
 the next bind in the next cycle. The scheduler writes the record when the
 job's data writes have all had their responses, in ring order per client.
+
+Scheduling
+----------
+
+The scheduler dispatches by deficit round robin over the four clients, with
+a quantum of 512 issues per unit of weight. A job is charged at dispatch
+with the most issues it can take, ``(m + 3)(n + 1)``: every row takes a
+move and at most n steps, and the end of the problem takes the root, the
+exponent choice and at most n reciprocals, n back-substitution steps, n row
+beats and the x beat. The sequencer counts the operations it issues for
+each slot, also for a job that ends with a read error, and reports the
+count with the job end. In the next cycle the scheduler returns the
+difference between charge and count to the client's deficit, so a job
+costs its client the issue cycles it used. A descriptor refused before
+dispatch is charged one issue.
+
+The charge is counted in issues rather than m x n because the issues per
+unit of m x n grow as problems get smaller, and a client's issue share
+follows the time its slots hold work, so a client with small problems would
+take more than its weight. A job served under the two-slot guarantee is
+charged like any other, so the guarantee can drive a client's deficit below
+zero, down to a floor of one largest quantum plus one largest charge. A
+weight-1 client pays a job of more than 512 issues from two refills.
 
 Issued operations
 -----------------
@@ -179,8 +202,8 @@ from I+21 of the ``QrMove`` or ``QrZeroRow`` that reads it, and a context
 is free once the sequencer has seen the write-back of its last operation,
 because a new row's move writes the context only at its own I+22.
 
-The record fields travel with the job end from the sequencer to the
-scheduler. The sequencer collects ``SAT`` per slot from the write-backs, the
+The record fields and the slot's issue count travel with the job end from
+the sequencer to the scheduler. The sequencer collects ``SAT`` per slot from the write-backs, the
 exponent result, the back-substitution steps and the formatted beats, and
 forms ``R_EXP = q - sh`` and ``X_EXP = qx - FX``.
 

@@ -353,12 +353,14 @@ Scheduling and AXI traffic
 
 Job tags follow the rule of ``kc_chol`` (Kaposvar-CHOL interface
 specification, section "Scheduling and AXI traffic") with 32 tags, at most
-24 held by one client. Jobs run in 16 slots. A job is charged ``m * n``
-against its client's deficit, and a client with work that holds fewer than
-two slots is served first. While any enabled client holds no slot, two
-slots are kept free, and only a job of a client that holds none may take
-them. The order in which different jobs' reads and writes appear on AXI is
-free.
+24 held by one client. Jobs run in 16 slots, and a client's share is
+counted in issue cycles. When a job is dispatched, its client's deficit is
+charged ``(m + 3)(n + 1)`` issues, the most that an m x n job can take, and
+the issues the job did not take are returned when it ends. A client with
+work that holds fewer than two slots is served first, and its jobs are
+charged in the same way. While any enabled client holds no slot, two slots
+are kept free, and only a job of a client that holds none may take them.
+The order in which different jobs' reads and writes appear on AXI is free.
 
 Reads
 ~~~~~
