@@ -99,7 +99,7 @@ rounding, the residual norm, and on request x by back substitution.
                  | jobs                        |scan, |landed     | R and x beats
         +--------v--------+   bind      +------v------v---+      |
         |   kc_qr_sched   |------------>|    kc_qr_seq    |      |
-        | DRR m x n, tags,|<------------| two contexts per|      |
+        | DRR by issues,  |<------------| two contexts per|      |
         | kept slots      |   job end   | slot, scoreboard|      |
         +-----------------+             +--------+--------+      |
                                                  | one issue per cycle
@@ -126,7 +126,8 @@ rounding, the residual norm, and on request x by back substitution.
 - The register file, client rings, issue arbiter, square root, FIFOs, RAM
   wrappers and reset synchronizer of `kc_chol`, shared and unchanged in
   behaviour.
-- 32 job tags, DRR with a cost of m x n, two slots kept free for a client
+- 32 job tags, DRR charged with the issues a job uses (the most it can use
+  at dispatch, the rest returned at its end), two slots kept free for a client
   that holds none.
 
 The interface is specified in `doc/qr_interface.rst`, the design in
@@ -227,9 +228,9 @@ unless a count is named.
 | QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 9 of 9 tests | `make test-qr-clients` |
 | Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-traffic` |
 | Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 1,022 cycles for the longest job | `make test-qr-traffic` |
-| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,295 cycles | `make qr-perf-batch` |
-| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,898 cycles) | 1.13 times | `make qr-latency` |
-| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles | 0.95 to 1.05 | 0.949, 1.044, 1.069, 1.050 (missed) | `make qr-fairness` |
+| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,243 cycles | `make qr-perf-batch` |
+| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,898 cycles) | 1.14 times | `make qr-latency` |
+| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles | 0.95 to 1.05 | 0.978, 1.037, 0.980, 1.036 (at the test's seed only, see Known issues) | `make qr-fairness` |
 | R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
 | Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
@@ -266,11 +267,13 @@ Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`.
 
 QR engine, which is not yet released:
 
-- The issue share misses its target: with weights 4:2:1:1 the client of
-  weight 4 receives 0.949 of its share and a client of weight 1 up to
-  1.069. Issue share follows the slots a client holds, and the job cost of
-  m x n does not track the issue cycles of small problems.
-  `test_qr_weighted_issue_share` stays in the suite as a known failure.
+- The issue share meets its target at the seed of `make qr-fairness` with
+  1.3% to spare, but copies of the test with five other seeds (not in the
+  suite) gave a worst ratio between 0.981 and 1.235 on four of them. Jobs
+  are charged the issues they use, so the charge is no longer biased, but
+  over 20,000 cycles the share still moves by about 10%, because a client
+  whose slots have no operation ready loses its issue cycles to the others.
+  A robust fix needs the issue arbiter or the slot rules changed.
 - After a weight change, the new weights took effect in the dispatch share
   only after about 80 records in `test_qr_traffic_weight_change`. The
   specification says "from the next scheduling round" and states no bound.
