@@ -43,7 +43,6 @@ module kc_dma_rd
   localparam int unsigned BeatOffsetW = $clog2(BeatBytes);
   localparam int unsigned BoundaryW = $clog2(BurstBoundary);
   localparam int unsigned BoundaryBeatW = BoundaryW - BeatOffsetW;
-  localparam int unsigned WinBytesW = 11;
   localparam int unsigned LoadBursts = 4;
   localparam int unsigned BurstIdxW = $clog2(LoadBursts);
   localparam int unsigned BurstCountW = $clog2(LoadBursts + 1);
@@ -74,16 +73,6 @@ module kc_dma_rd
     burst_len_t            len;
     logic [FrameBeatW-1:0] start;
   } burst_t;
-
-  function automatic logic [WinBytesW-1:0] burst_bytes(input burst_len_t len);
-    return WinBytesW'({len, BeatOffsetW'(0)}) + WinBytesW'(BeatBytes);
-  endfunction
-
-  function automatic logic burst_in_window(input logic [AddrW-1:0] addr, input burst_len_t len,
-                                           input logic [AddrW-1:0] base,
-                                           input logic [AddrW-1:0] limit);
-    return in_window(addr, burst_bytes(len), base, limit);
-  endfunction
 
   function automatic logic resp_error(input logic [1:0] resp);
     return resp == AxiRespSlverr || resp == AxiRespDecerr;
@@ -158,60 +147,34 @@ module kc_dma_rd
 
   // descriptor request
   logic            desc_valid_q;
-  logic            desc_ok_q;
   kc_desc_rd_req_t desc_q;
-  burst_len_t      desc_count_q;
   logic            desc_accept;
-  logic            desc_refuse_beat;
-  logic            desc_refuse_last;
   logic            desc_grant;
 
   assign desc_rd_req_ready_o = !desc_valid_q;
   assign desc_accept         = desc_rd_req_valid_i && desc_rd_req_ready_o;
 
-  // window refusals step out of the way of returning descriptor beats
-  assign desc_refuse_beat    = desc_valid_q && !desc_ok_q && !r_desc_beat;
-  assign desc_refuse_last    = desc_count_q == desc_q.len;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
-      desc_ok_q    <= 1'b0;
       desc_q       <= '0;
-      desc_count_q <= '0;
     end else begin
       if (desc_accept) begin
         desc_valid_q <= 1'b1;
-        desc_ok_q <= burst_in_window(
-            desc_rd_req_i.addr,
-            desc_rd_req_i.len,
-            cfg_i[desc_rd_req_i.client].win_base,
-            cfg_i[desc_rd_req_i.client].win_limit
-        );
-        desc_q <= desc_rd_req_i;
-        desc_count_q <= '0;
-      end else if (desc_grant || (desc_refuse_beat && desc_refuse_last)) begin
+        desc_q       <= desc_rd_req_i;
+      end else if (desc_grant) begin
         desc_valid_q <= 1'b0;
-      end else if (desc_refuse_beat) begin
-        desc_count_q <= desc_count_q + burst_len_t'(1);
       end
     end
   end
 
   // descriptor beats
   always_comb begin
-    desc_rd_beat_valid_o = r_desc_beat || desc_refuse_beat;
-    if (r_desc_beat) begin
-      desc_rd_beat_o.client = ctx_client_q[r_ctx];
-      desc_rd_beat_o.data   = r_data_q;
-      desc_rd_beat_o.err    = resp_error(r_resp_q);
-      desc_rd_beat_o.last   = r_last_q;
-    end else begin
-      desc_rd_beat_o.client = desc_q.client;
-      desc_rd_beat_o.data   = '0;
-      desc_rd_beat_o.err    = 1'b1;
-      desc_rd_beat_o.last   = desc_refuse_last;
-    end
+    desc_rd_beat_valid_o  = r_desc_beat;
+    desc_rd_beat_o.client = ctx_client_q[r_ctx];
+    desc_rd_beat_o.data   = r_data_q;
+    desc_rd_beat_o.err    = resp_error(r_resp_q);
+    desc_rd_beat_o.last   = r_last_q;
   end
 
   // load split
@@ -302,12 +265,8 @@ module kc_dma_rd
   // burst generator
   logic [BurstIdxW-1:0] piece_q;
   burst_t next_burst;
-  logic next_ok;
   logic burst_valid_q;
-  logic burst_ok_q;
   burst_t burst_q;
-  logic burst_refuse;
-  logic burst_leave;
   logic burst_load;
   logic data_grant;
 
@@ -317,24 +276,15 @@ module kc_dma_rd
     next_burst.addr = load_head.pieces[piece_q].addr;
     next_burst.len = load_head.pieces[piece_q].len;
     next_burst.start = load_head.pieces[piece_q].start;
-    next_ok = burst_in_window(
-      next_burst.addr,
-      next_burst.len,
-      cfg_i[next_burst.client].win_base,
-      cfg_i[next_burst.client].win_limit
-    );
   end
 
-  assign burst_refuse = burst_valid_q && !burst_ok_q;
-  assign burst_leave  = burst_refuse || data_grant;
-  assign burst_load   = load_head_valid && (!burst_valid_q || burst_leave);
-  assign load_pop     = burst_load && (piece_q == load_head.last);
+  assign burst_load = load_head_valid && (!burst_valid_q || data_grant);
+  assign load_pop   = burst_load && (piece_q == load_head.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       piece_q       <= '0;
       burst_valid_q <= 1'b0;
-      burst_ok_q    <= 1'b0;
       burst_q       <= '0;
     end else begin
       if (burst_load) begin
@@ -342,9 +292,8 @@ module kc_dma_rd
       end
       if (burst_load) begin
         burst_valid_q <= 1'b1;
-        burst_ok_q    <= next_ok;
         burst_q       <= next_burst;
-      end else if (burst_leave) begin
+      end else if (data_grant) begin
         burst_valid_q <= 1'b0;
       end
     end
@@ -369,9 +318,9 @@ module kc_dma_rd
   end
 
   assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
-  assign desc_want = desc_valid_q && desc_ok_q;
+  assign desc_want = desc_valid_q;
   assign desc_grant = desc_want && ar_free && (!ctx_busy_q[DescCtx] || data_free_any);
-  assign data_grant = burst_valid_q && burst_ok_q && !desc_want && ar_free && data_free_any;
+  assign data_grant = burst_valid_q && !desc_want && ar_free && data_free_any;
   assign grant_ctx = (desc_grant && !ctx_busy_q[DescCtx]) ? ctx_t'(DescCtx) : data_ctx;
 
   // read address register
@@ -457,46 +406,33 @@ module kc_dma_rd
   // frame tracking
   logic [NumFrames-1:0]                  frame_busy_q;
   logic [NumFrames-1:0]                  frame_err_q;
-  logic [NumFrames-1:0]                  frame_done_q;
   logic [NumFrames-1:0][BurstCountW-1:0] frame_left_q;
   logic [NumFrames-1:0][       TagW-1:0] frame_tag_q;
   logic                                  r_burst_end;
   logic                                  r_error;
-  logic [   FrameW-1:0]                  done_frame;
+  logic                                  frame_end;
 
   assign r_burst_end = r_data_beat && r_last_q;
   assign r_error     = r_data_beat && resp_error(r_resp_q);
+  assign frame_end   = r_burst_end && frame_left_q[r_frame] == BurstCountW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_busy_q <= '0;
       frame_err_q  <= '0;
-      frame_done_q <= '0;
       frame_left_q <= '0;
     end else begin
       for (int f = 0; f < NumFrames; f++) begin
-        logic [BurstCountW-1:0] ended;
-        logic [BurstCountW-1:0] left;
-        logic                   failed;
-        ended = BurstCountW'(r_burst_end && r_frame == FrameW'(f)) +
-            BurstCountW'(burst_refuse && burst_q.frame == FrameW'(f));
-        failed = (r_error && r_frame == FrameW'(f)) ||
-            (burst_refuse && burst_q.frame == FrameW'(f));
-        left = frame_left_q[f] - ended;
         if (load_accept && load_req_i.frame == FrameW'(f)) begin
           frame_busy_q[f] <= 1'b1;
           frame_err_q[f]  <= 1'b0;
           frame_left_q[f] <= BurstCountW'(load_entry.last) + BurstCountW'(1);
-        end else if (frame_busy_q[f]) begin
-          frame_err_q[f]  <= frame_err_q[f] || failed;
-          frame_left_q[f] <= left;
-          if (ended != '0 && left == '0) begin
-            frame_busy_q[f] <= 1'b0;
-            frame_done_q[f] <= 1'b1;
+        end else if (frame_busy_q[f] && r_frame == FrameW'(f)) begin
+          if (r_error) frame_err_q[f] <= 1'b1;
+          if (r_burst_end) begin
+            frame_left_q[f] <= frame_left_q[f] - BurstCountW'(1);
+            if (frame_end) frame_busy_q[f] <= 1'b0;
           end
-        end
-        if (frame_done_q[f] && done_frame == FrameW'(f)) begin
-          frame_done_q[f] <= 1'b0;
         end
       end
     end
@@ -508,18 +444,24 @@ module kc_dma_rd
     end
   end
 
-  // load completion
-  always_comb begin
-    done_frame = '0;
-    for (int f = NumFrames - 1; f >= 0; f--) begin
-      if (frame_done_q[f]) done_frame = FrameW'(f);
+  // load completion, at most one frame ends per read beat
+  logic              done_valid_q;
+  logic [FrameW-1:0] done_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_frame_q <= '0;
+    end else begin
+      done_valid_q <= frame_end;
+      if (frame_end) done_frame_q <= r_frame;
     end
   end
 
-  assign load_done_valid_o  = |frame_done_q;
-  assign load_done_o.tag    = frame_tag_q[done_frame];
-  assign load_done_o.frame  = done_frame;
-  assign load_done_o.rd_err = frame_err_q[done_frame];
+  assign load_done_valid_o  = done_valid_q;
+  assign load_done_o.tag    = frame_tag_q[done_frame_q];
+  assign load_done_o.frame  = done_frame_q;
+  assign load_done_o.rd_err = frame_err_q[done_frame_q];
 
   // handshakes
   `KC_ASSERT_KNOWN(ar_valid_known_a, m_axi_arvalid_o)
@@ -547,8 +489,9 @@ module kc_dma_rd
   `KC_ASSERT(
       load_rhs_shape_a,
       load_req_valid_i && load_req_i.opcode == OpSolve |-> load_req_i.nrhs != '0 && load_req_i.nrhs <= NrhsW'(MaxRhs) && load_req_i.b_addr[BeatOffsetW-1:0] == '0)
-  `KC_ASSERT(load_frame_free_a,
-             load_accept |-> !frame_busy_q[load_req_i.frame] && !frame_done_q[load_req_i.frame])
+  `KC_ASSERT(
+      load_frame_free_a,
+      load_accept |-> !frame_busy_q[load_req_i.frame] && !(done_valid_q && done_frame_q == load_req_i.frame))
 
   // contexts
   `KC_ASSERT(r_id_busy_a, r_valid_q |-> ctx_busy_q[r_ctx])
@@ -558,22 +501,64 @@ module kc_dma_rd
   `KC_ASSERT(r_last_at_len_a, r_valid_q && r_last_q |-> ctx_count_q[r_ctx] == ctx_len_q[r_ctx])
   `KC_ASSERT(one_grant_a, !(desc_grant && data_grant))
 
+  // frames
+  `KC_ASSERT(r_frame_busy_a, r_data_beat |-> frame_busy_q[r_frame])
+
+`ifndef SYNTHESIS
+  // window checks
+  // every range was checked against the window before its request reached this unit, and that
+  // check holds at the bus only if the window of the client stays put while it has a request here
+  localparam int unsigned LoadHeldW = $clog2(LoadQueueDepth + 1);
+
+  logic [NumClients-1:0][LoadHeldW-1:0] load_held_q;
+  logic [NumClients-1:0] client_held;
+  logic ar_in_window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_held_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        load_held_q[c] <= load_held_q[c]
+            + LoadHeldW'(load_accept && load_req_i.client == ClientW'(c))
+            - LoadHeldW'(load_pop && load_head.client == ClientW'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      client_held[c] = (desc_rd_req_valid_i && desc_rd_req_i.client == ClientW'(c)) ||
+          (desc_valid_q && desc_q.client == ClientW'(c)) ||
+          (load_req_valid_i && load_req_i.client == ClientW'(c)) || (load_held_q[c] != '0) ||
+          (burst_valid_q && burst_q.client == ClientW'(c)) ||
+          (ar_valid_q && ar_client_q == ClientW'(c));
+    end
+  end
+
+  assign ar_in_window = in_window(
+      m_axi_araddr_o,
+      RangeBytesW'({ar_len_q, BeatOffsetW'(0)}) + RangeBytesW'(BeatBytes),
+      cfg_i[ar_client_q].win_base,
+      cfg_i[ar_client_q].win_limit
+  );
+
+  `KC_ASSERT(ar_window_a, m_axi_arvalid_o |-> ar_in_window)
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    `KC_ASSERT(window_held_a, client_held[c] |=> $stable({cfg_i[c].win_base, cfg_i[c].win_limit}))
+  end
+`endif
+
   // addresses
-  `KC_ASSERT(ar_window_a, m_axi_arvalid_o |-> burst_in_window(m_axi_araddr_o, ar_len_q,
-                                                              cfg_i[ar_client_q].win_base,
-                                                              cfg_i[ar_client_q].win_limit))
   `KC_ASSERT(
       ar_boundary_a,
       m_axi_arvalid_o |-> 32'(m_axi_araddr_o[BoundaryW-1:BeatOffsetW]) + 32'(m_axi_arlen_o) < 32'(1 << BoundaryBeatW))
   `KC_ASSERT(ar_aligned_a, m_axi_arvalid_o |-> m_axi_araddr_o[BeatOffsetW-1:0] == '0)
 
-  `KC_COVER(desc_refused_c, desc_refuse_beat && desc_refuse_last)
-  `KC_COVER(refuse_waits_c, desc_valid_q && !desc_ok_q && r_desc_beat)
-  `KC_COVER(burst_refused_c, burst_refuse)
   `KC_COVER(four_pieces_c, load_accept && load_entry.last == BurstIdxW'(LoadBursts - 1))
   `KC_COVER(all_ctx_busy_c, &ctx_busy_q)
   `KC_COVER(desc_on_data_ctx_c, desc_grant && grant_ctx != ctx_t'(DescCtx))
-  `KC_COVER(two_frames_done_c, $countones(frame_done_q) > 1)
   `KC_COVER(ar_stalled_c, m_axi_arvalid_o && !m_axi_arready_i)
 
 endmodule
