@@ -162,9 +162,7 @@ module kc_dma_wr
   logic issue_valid_q;
   logic issue_take;
   logic issue_done;
-  logic issue_in_window;
   logic issue_write;
-  logic issue_refused;
   logic issue_end;
 
   assign beat_move = beat_valid_q && issue_take;
@@ -183,15 +181,8 @@ module kc_dma_wr
     if (wb_valid_i && wb_ready_o) beat_q <= wb_i;
   end
 
-  assign issue_in_window = in_window(
-      issue_q.write.addr,
-      11'(BeatBytes),
-      cfg_i[issue_q.write.client].win_base,
-      cfg_i[issue_q.write.client].win_limit
-  );
-  assign issue_write = issue_valid_q && !issue_q.is_end && issue_in_window;
-  assign issue_refused = issue_valid_q && !issue_q.is_end && !issue_in_window;
-  assign issue_end = issue_valid_q && issue_q.is_end;
+  assign issue_write = issue_valid_q && !issue_q.is_end;
+  assign issue_end   = issue_valid_q && issue_q.is_end;
 
   // record stages
   kc_rec_req_t rec_q;
@@ -203,11 +194,6 @@ module kc_dma_wr
   write_t rec_issue_q;
   logic rec_issue_valid_q;
   logic rec_issue_take;
-  logic rec_issue_done;
-  logic rec_issue_in_window;
-  logic rec_issue_write;
-  logic rec_issue_refused;
-  logic rec_refuse_ack;
 
   assign rec_line = cfg_i[rec_q.client].ring_base[AddrW-1:ByteOffW] + LineW'(rec_q.ring_idx);
 
@@ -222,15 +208,6 @@ module kc_dma_wr
 
   assign rec_move = rec_valid_q && rec_issue_take;
   assign rec_req_ready_o = !rec_valid_q || rec_issue_take;
-
-  assign rec_issue_in_window = in_window(
-      rec_issue_q.addr,
-      11'(BeatBytes),
-      cfg_i[rec_issue_q.client].win_base,
-      cfg_i[rec_issue_q.client].win_limit
-  );
-  assign rec_issue_write = rec_issue_valid_q && rec_issue_in_window;
-  assign rec_issue_refused = rec_issue_valid_q && !rec_issue_in_window;
 
   // write queue arbitration
   logic wq_push;
@@ -266,22 +243,14 @@ module kc_dma_wr
 
   assign write_room = wq_push_ready && (inflight_q < RespCountW'(WrOutstanding));
   assign data_request = issue_write && resp_push_ready && write_room;
-  assign rec_request = rec_issue_write && write_room;
+  assign rec_request = rec_issue_valid_q && write_room;
   assign grant_rec = rec_request && (!data_request || prefer_rec_q);
   assign grant_data = data_request && !grant_rec;
   assign prefer_rec_d = grant_data ? 1'b1 : (grant_rec ? 1'b0 : prefer_rec_q);
 
-  assign issue_done = grant_data || issue_refused || (issue_end && resp_push_ready);
+  assign issue_done = grant_data || (issue_end && resp_push_ready);
   assign issue_take = !issue_valid_q || issue_done;
-
-  // a refused record is acknowledged only once its client has nothing else on the bus, so the
-  // acknowledgements of one client stay in ring order
-  logic [NumClients-1:0][RecCountW-1:0] rec_bus_q;
-  logic [NumClients-1:0][RecCountW-1:0] rec_bus_d;
-
-  assign rec_refuse_ack = rec_issue_refused && (rec_bus_q[rec_issue_q.client] == '0);
-  assign rec_issue_done = grant_rec || rec_refuse_ack;
-  assign rec_issue_take = !rec_issue_valid_q || rec_issue_done;
+  assign rec_issue_take = !rec_issue_valid_q || grant_rec;
 
   assign wq_push = grant_data || grant_rec;
   assign wq_push_data = grant_rec ? rec_issue_q : issue_q.write;
@@ -376,15 +345,14 @@ module kc_dma_wr
   );
 
   // bready is low for the cycle an end marker leaves the head, because a data response then
-  // would belong to the entry behind it. it is also low while a refused record is acknowledged,
-  // so rec_ack never has two sources in one cycle.
+  // would belong to the entry behind it
   logic bready_q;
   logic head_end;
   logic end_pop;
   logic head_err;
 
   assign head_end = resp_valid && resp_head.is_end;
-  assign m_axi_bready_o = bready_q && !head_end && !rec_refuse_ack;
+  assign m_axi_bready_o = bready_q && !head_end;
   assign b_handshake = m_axi_bvalid_i && m_axi_bready_o;
   assign b_data = b_handshake && (m_axi_bid_i == DataWrId);
   assign b_rec = b_handshake && (m_axi_bid_i != DataWrId);
@@ -404,7 +372,6 @@ module kc_dma_wr
     err_d = err_q;
     if (end_pop) err_d[resp_head.tag] = 1'b0;
     if (b_data && m_axi_bresp_i[1]) err_d[resp_head.tag] = 1'b1;
-    if (issue_refused) err_d[issue_q.write.tag] = 1'b1;
   end
 
   // record accounting
@@ -419,9 +386,6 @@ module kc_dma_wr
     if (b_rec) begin
       rec_ack_valid_d = 1'b1;
       rec_ack_d = '{client: b_client, err: m_axi_bresp_i[1]};
-    end else if (rec_refuse_ack) begin
-      rec_ack_valid_d = 1'b1;
-      rec_ack_d = '{client: rec_issue_q.client, err: 1'b1};
     end
   end
 
@@ -430,9 +394,6 @@ module kc_dma_wr
       rec_count_d[c] = rec_count_q[c]
           + RecCountW'(rec_req_valid_i && rec_req_ready_o && (rec_req_i.client == ClientW'(c)))
           - RecCountW'(rec_ack_valid_o && (rec_ack_o.client == ClientW'(c)));
-      rec_bus_d[c] = rec_bus_q[c]
-          + RecCountW'(grant_rec && (rec_issue_q.client == ClientW'(c)))
-          - RecCountW'(b_rec && (b_client == ClientW'(c)));
       rec_pending_o[c] = (rec_count_q[c] != '0);
     end
   end
@@ -443,7 +404,6 @@ module kc_dma_wr
       inflight_q <= '0;
       err_q <= '0;
       rec_count_q <= '0;
-      rec_bus_q <= '0;
       wr_done_valid_o <= 1'b0;
       wr_done_o <= '0;
       rec_ack_valid_o <= 1'b0;
@@ -453,7 +413,6 @@ module kc_dma_wr
       inflight_q <= inflight_d;
       err_q <= err_d;
       rec_count_q <= rec_count_d;
-      rec_bus_q <= rec_bus_d;
       wr_done_valid_o <= end_pop;
       wr_done_o <= '{tag: resp_head.tag, wr_err: head_err};
       rec_ack_valid_o <= rec_ack_valid_d;
@@ -480,8 +439,12 @@ module kc_dma_wr
 
 `ifndef SYNTHESIS
   // write side checks
+  localparam int unsigned QueueHeldW = $clog2(WriteQueueDepth + 1);
+
   logic [RespCountW-1:0] data_aw_out_q;
   logic [NumClients-1:0][RecCountW-1:0] rec_aw_out_q;
+  logic [NumClients-1:0][QueueHeldW-1:0] queue_held_q;
+  logic [NumClients-1:0] client_held;
   logic aw_data;
   logic [ClientW-1:0] aw_client;
   job_entry_t head_job;
@@ -501,7 +464,7 @@ module kc_dma_wr
   assign unused_head_recip_line = ^head_job.recip_line;
   assign aw_window_ok = in_window(
       m_axi_awaddr_o,
-      11'(BeatBytes),
+      RangeBytesW'(BeatBytes),
       cfg_i[wq_head.client].win_base,
       cfg_i[wq_head.client].win_limit
   );
@@ -516,13 +479,29 @@ module kc_dma_wr
     if (!rst_ni) begin
       data_aw_out_q <= '0;
       rec_aw_out_q  <= '0;
+      queue_held_q  <= '0;
     end else begin
       data_aw_out_q <= data_aw_out_q + RespCountW'(aw_data) - RespCountW'(b_data);
       for (int c = 0; c < NumClients; c++) begin
         rec_aw_out_q[c] <= rec_aw_out_q[c]
             + RecCountW'(aw_handshake && !aw_data && (aw_client == ClientW'(c)))
             - RecCountW'(b_rec && (b_client == ClientW'(c)));
+        queue_held_q[c] <= queue_held_q[c]
+            + QueueHeldW'(wq_push && (wq_push_data.client == ClientW'(c)))
+            - QueueHeldW'(wq_pop && (wq_head.client == ClientW'(c)));
       end
+    end
+  end
+
+  // the addresses were checked against the window and the ring before they reached this unit, and
+  // that check holds at the bus only if both stay put while the client has a write here
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      client_held[c] = (beat_valid_q && beat_job.client == ClientW'(c)) ||
+          (issue_valid_q && issue_q.write.client == ClientW'(c)) ||
+          (rec_req_valid_i && rec_req_i.client == ClientW'(c)) ||
+          (rec_valid_q && rec_q.client == ClientW'(c)) ||
+          (rec_issue_valid_q && rec_issue_q.client == ClientW'(c)) || (queue_held_q[c] != '0);
     end
   end
 
@@ -598,13 +577,16 @@ module kc_dma_wr
   `KC_ASSERT(rec_count_range_a, rec_ack_valid_o |-> rec_count_q[rec_ack_o.client] != '0)
 
   `KC_ASSERT(aw_in_window_a, m_axi_awvalid_o |-> aw_window_ok)
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    `KC_ASSERT(
+        window_held_a,
+        client_held[c] |=> $stable({cfg_i[c].win_base, cfg_i[c].win_limit, cfg_i[c].ring_base}))
+  end
   `KC_ASSERT(aw_owner_a, m_axi_awvalid_o && m_axi_awid_o == DataWrId |-> aw_owner_ok)
   `KC_ASSERT(w_strobes_in_job_a, m_axi_wvalid_o && wq_head.id == DataWrId |-> strobes_ok)
 
   `KC_COVER(partial_line_c, beat_move && beat_q.kind == WbLine && !beat_strb[StrbW-1])
   `KC_COVER(solution_write_c, beat_move && beat_q.kind == WbSolution)
-  `KC_COVER(data_refused_c, issue_refused)
-  `KC_COVER(record_refused_c, rec_refuse_ack)
   `KC_COVER(data_error_c, b_data && m_axi_bresp_i[1])
   `KC_COVER(record_error_c, b_rec && m_axi_bresp_i[1])
   `KC_COVER(end_marker_c, end_pop)
