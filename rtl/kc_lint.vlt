@@ -8,9 +8,5 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*kc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*kc_qr_pkg.sv"
 
-// the dma units still pass 11-bit byte counts to in_window, which zero-extends them
-lint_off -rule WIDTHEXPAND -file "*kc_dma_rd.sv" -match "*in_window*"
-lint_off -rule WIDTHEXPAND -file "*kc_dma_wr.sv" -match "*in_window*"
-
 // the sequencer's checker reads only the fields of each event that its properties need
 lint_off -rule UNUSEDSIGNAL -file "*kc_seq_check.sv"
