@@ -576,9 +576,17 @@ its response. Write responses may return in any order between IDs and in
 order within one ID, as AXI4 requires. Up to 128 writes may be outstanding.
 
 Every AXI address range, reads and writes alike, lies inside the window of
-the client that owns the request. The ring range is checked when ``ENABLE``
-is set and the job ranges when a descriptor is parsed, and the block checks
-every request again before issuing it.
+the client that owns the request. The block checks each range once, before
+any request that uses it. The ring range is checked when ``ENABLE`` is set,
+and the A, L and B ranges of a job when its descriptor is parsed. Requests
+are not checked again when they are issued. The earlier check still holds at
+that point, because ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` and
+``WIN_LIMIT`` can only be written while the client is drained. A drained
+client has no descriptor fetch pending or in flight, no job holding a tag and
+no record pending, and therefore no request outstanding or waiting to be
+issued. A burst rounds its range up to whole 32-byte beats, which stay inside
+the window because the window limits and the range addresses are multiples
+of 32.
 
 Errors
 ------
@@ -601,10 +609,6 @@ Errors
    * - ``BRESP`` SLVERR or DECERR on a record
      - The client halts with ``HALT_CAUSE`` 2 and ``FAIL_INDEX`` set to the
        entry of the first failed record.
-   * - A descriptor read refused by the window check
-     - Treated as a descriptor read error (``HALT_CAUSE`` 1). It cannot occur
-       while the ring lies inside the window, which is checked when
-       ``ENABLE`` is set.
 
 A halted client stops fetching and dispatching at once and sets ``HALTED``
 and ``IRQ_STATUS.ERROR``. Descriptors already fetched and not yet dispatched
