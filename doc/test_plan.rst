@@ -259,55 +259,12 @@ one of them is hit.
    * - Property
      - Module
      - Event
-   * - ``desc_refused_c``, ``refuse_waits_c``
-     - ``kc_dma_rd``
-     - a descriptor read refused by the window check, and its refusal beats
-       waiting for returning descriptor beats
-   * - ``burst_refused_c``
-     - ``kc_dma_rd``
-     - a read burst of A or b refused by the window check
-   * - ``data_refused_c``, ``record_refused_c``
-     - ``kc_dma_wr``
-     - a data write or a record refused by the window check
-   * - ``two_frames_done_c``
-     - ``kc_dma_rd``
-     - two landing frames complete at once
    * - ``done_same_cycle_c``
      - ``kc_sched``
      - the slot release and the write completion of one job in the same cycle
    * - ``store_read_during_write_c``, ``store_recip_read_during_write_c``
      - ``kc_slot_store``
      - a read of a slot, or of its reciprocals, in the cycle of a write to it
-
-The DMA checks every request against the window of its client before it is
-issued and refuses one that lies outside. No request can fail that check,
-because every range was checked before and the window cannot change while a
-request of the client is possible:
-
-* the ring range is checked when ``ENABLE`` is set, and the A, b and L ranges
-  when the descriptor is parsed, so a job whose ranges leave the window ends
-  ``WINDOW_ERR`` without a request;
-* ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` and ``WIN_LIMIT`` can only be
-  written while the client is drained;
-* a drained client has no descriptor fetch pending or in flight, holds no job
-  tag and has no record pending, while a descriptor read lasts from the fetch
-  request to its last beat, a job makes its reads and data writes while it
-  holds its tag, and a record write is pending from its request to its
-  response;
-* every burst lies inside the range that was checked, because the window
-  limit, the ring base and the A, b and L addresses are multiples of 32, so
-  rounding a range up to whole beats keeps it in the window.
-
-The refusal paths stay in the design, because the interface specification
-requires every request to be checked again before it is issued. The
-assertions ``ar_window_a`` and ``aw_in_window_a`` check in every simulation
-that each issued request lies in its window.
-
-A frame of the read side is done when its last burst ends. A burst ends with
-its last read beat, one beat arrives per cycle, and one done frame is
-reported to the scheduler in every cycle, so a second frame can only be done
-at the same time when a refused burst ends it. ``two_frames_done_c`` therefore
-needs ``burst_refused_c``.
 
 The sequencer pushes the end marker of a job into its writeback queue in the
 cycle before it reports the slot release. The write completion is reported
@@ -326,8 +283,61 @@ serves. The reciprocals of a slot are read for the reciprocal beats only after
 its last column is written, and each reciprocal is written one cycle after its
 root returns, before the scale of its column.
 
-Neither the two frames nor the three coincidences have logic of their own, so
-nothing can be removed for them.
+None of the three coincidences has logic of its own, so nothing can be
+removed for them.
+
+Window of every request
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA does not check a request against the window when it issues it. An
+earlier release did, and its refusal paths (``desc_refused_c``,
+``refuse_waits_c``, ``burst_refused_c``, ``data_refused_c``,
+``record_refused_c``) were never hit. The second landing frame done in the
+same cycle (``two_frames_done_c``) needed a refused burst as well, so the
+read side now keeps a single completion register. Those paths and their
+properties were removed, for the following reasons:
+
+* the ring range is checked when ``ENABLE`` is set, and the A, b and L ranges
+  when the descriptor is parsed, so a job whose ranges leave the window ends
+  ``WINDOW_ERR`` without a request;
+* ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` and ``WIN_LIMIT`` can only be
+  written while the client is drained;
+* a drained client has no descriptor fetch pending or in flight, holds no job
+  tag and has no record pending, while a descriptor read lasts from the fetch
+  request to its last beat, a job makes its reads and data writes while it
+  holds its tag, and a record write is pending from its request to its
+  response;
+* every burst lies inside the range that was checked, because the window
+  limit, the ring base and the A, b and L addresses are multiples of 32, so
+  rounding a range up to whole beats keeps it in the window.
+
+Assertions keep the invariant checked in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Property
+   * - ``ar_window_a``
+     - ``kc_dma_rd``
+     - every AR burst lies inside the window of its client
+   * - ``aw_in_window_a``
+     - ``kc_dma_wr``
+     - every AW beat lies inside the window of its client
+   * - ``window_held_a``
+     - ``kc_dma_rd``
+     - ``WIN_BASE`` and ``WIN_LIMIT`` of a client do not change while one of
+       its descriptor reads or loads waits at the input or is held in the
+       unit, up to the AR handshake
+   * - ``window_held_a``
+     - ``kc_dma_wr``
+     - ``WIN_BASE``, ``WIN_LIMIT`` and ``RING_BASE`` of a client do not change
+       while one of its writes is held in the unit or one of its records waits
+       at the input or is held, up to the AW handshake
+
+Together they show that each request lies in the window the client had when
+the request entered the DMA.
 
 Solve tests
 -----------
