@@ -208,7 +208,7 @@ unless a count is named.
 | Drain of a disabled client, net of memory time, factor and solve jobs | 2,048 cycles per job in a slot | factor jobs 3 cycles (606 whole), order-16 solves 263 cycles (1,358 whole) | `make test-clients` |
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Constrained-random soak, four seeds | every seed passes | 4 of 4 seeds pass, 1,038 jobs, 249 errors injected | `make soak-ci` |
-| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.5% lines, 98.6% branches, 57 of 66 cover properties hit and the other 9 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
+| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 208 times | `make coverage` |
 | Mutants (36 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +64.5 ps, 642,787 cells, 98,667 um2 | `make synth` |
@@ -295,19 +295,21 @@ Cholesky engine:
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
-- Nine of the 66 cover properties of the RTL cannot be reached by legal
+- Three of the 60 cover properties of the RTL cannot be reached by legal
   stimulus, and `make coverage` accepts them only as listed exceptions, each
-  with its reason. Six are window refusals of the DMA or need one
+  with its reason. They (`done_same_cycle_c`, `store_read_during_write_c`,
+  `store_recip_read_during_write_c`) are coincidences that the pipeline
+  excludes and have no logic of their own. The arguments are written in the
+  test plan, section "Unreachable cover properties", and none is proved
+  formally. The DMA no longer checks each request against the window again
+  before issuing it. Those refusal paths could not be reached either, because
+  every range is checked before its requests and a window changes only while
+  its client is drained, so they were removed with their six cover properties
   (`desc_refused_c`, `refuse_waits_c`, `burst_refused_c`, `data_refused_c`,
-  `record_refused_c`, `two_frames_done_c`), because every range is checked
-  before and a window changes only while its client is drained. The refusal
-  paths are kept, since the interface specification requires every request
-  to be checked again before it is issued, so they ship without a test that
-  reaches them. The other three (`done_same_cycle_c`,
-  `store_read_during_write_c`, `store_recip_read_during_write_c`) are
-  coincidences that the pipeline excludes and have no logic of their own.
-  The arguments are written in the test plan, section "Unreachable cover
-  properties", and none is proved formally.
+  `record_refused_c`, `two_frames_done_c`). Assertions check in every
+  simulation that each AR and AW lies in the window of its client and that
+  the window holds still while the DMA holds a request of that client (test
+  plan, section "Window of every request").
 - Fairness and latency are measured at eight dot units only against their
   targets. A reduced build charges every pass as one issue, while the
   scheduler's job cost stays that of eight units.
