@@ -4,7 +4,8 @@ COV_DIR := $(BUILD)/coverage
 COV_OBJ := $(COV_DIR)/obj
 COV_BIN := $(COV_OBJ)/kc_chol_tb
 COV_JOBS ?= $(shell nproc)
-COV_MODULES := $(sort $(basename $(notdir $(wildcard $(CURDIR)/dv/tests/test_kc_*.py))))
+# the top-level suites of kc_chol, the QR suites run on their own testbench
+COV_MODULES := $(filter-out test_kc_qr%,$(sort $(basename $(notdir $(wildcard $(CURDIR)/dv/tests/test_kc_*.py)))))
 COV_RUNS := $(COV_MODULES:%=$(COV_DIR)/%)
 COV_CONFIG = $(VENV_PY) -m cocotb_tools.config
 
