@@ -14,7 +14,7 @@ EQ_LIBS := $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz I
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz) \
   $(EQ_LIB_DIR)/fakeram7_64x256.lib
 
-.PHONY: eqcheck synth-units
+.PHONY: equiv synth-units
 
 EQ_UNITS := kc_chol kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_dot_unit kc_rsqrt
 EQ_RTL := $(shell sed -n 's|^\([a-z].*\.sv\)$$|rtl/\1|p' rtl/kc_chol.f) rtl/kc_assert.svh
@@ -30,8 +30,8 @@ $(EQ_UNITS_DIR)/%/netlist.v: $(EQ_RTL) tools/synth_units.tcl tools/synth_setup.t
 $(EQ_UNITS_DIR)/kc_chol.v: $(EQ_UNITS:%=$(EQ_UNITS_DIR)/%/netlist.v) tools/join_units.py
 	python3 tools/join_units.py $@ $(EQ_UNITS:%=$(EQ_UNITS_DIR)/%/netlist.v)
 
-eqcheck: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
-	@test -s $(EQ_NETLIST) || { echo "eqcheck: no netlist $(EQ_NETLIST)"; exit 1; }
+equiv: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
+	@test -s $(EQ_NETLIST) || { echo "equiv: no netlist $(EQ_NETLIST)"; exit 1; }
 	python3 tools/eq_units.py --netlist $(EQ_NETLIST) --out $(EQ_DIR) --file-list $(RTL_F) \
 	  --include $(dir $(RTL_F)) --define KC_RAM_MACROS --clock clk_i --budget $(EQ_BUDGET_S) --threads $(EQ_THREADS) --rss-gb $(EQ_RSS_GB) \
 	  --unit-stages $(EQ_UNITS_DIR) $(if $(EQ_STAGES),--stages $(EQ_STAGES)) --reset rst_ni=0 \
@@ -42,10 +42,10 @@ eqcheck: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
 EQ_LAYOUT_GOLDEN ?=
 EQ_LAYOUT_DIR ?= $(BUILD)/eq_layout
 
-.PHONY: eqcheck-layout
+.PHONY: equiv-layout
 
-eqcheck-layout:
-	@test -s "$(EQ_LAYOUT_GOLDEN)" -a -s "$(EQ_NETLIST)" || { echo "eqcheck-layout: set EQ_LAYOUT_GOLDEN and EQ_NETLIST"; exit 1; }
+equiv-layout:
+	@test -s "$(EQ_LAYOUT_GOLDEN)" -a -s "$(EQ_NETLIST)" || { echo "equiv-layout: set EQ_LAYOUT_GOLDEN and EQ_NETLIST"; exit 1; }
 	rm -rf $(EQ_LAYOUT_DIR) && mkdir -p $(EQ_LAYOUT_DIR)/in
 	cp $(EQ_LAYOUT_GOLDEN) $(EQ_LAYOUT_DIR)/in/synthesized.v
 	cp $(EQ_NETLIST) $(EQ_LAYOUT_DIR)/in/routed.v
