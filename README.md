@@ -180,9 +180,10 @@ waived. The Python packages are installed into `build/venv` from
 
 The sign-off targets run outside CI. `make soak SEEDS=N` runs N seeds of the
 soak. `make synth DOTS=N` synthesizes `kc_chol` with N dot units at the slow
-corner, and `make synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and routes it to GDS (see "Place and route"
-below). `make eqcheck` proves the eight-unit block, synthesized unit by unit,
-equal to the RTL, and `make eqcheck-layout` proves a routed netlist equal to
+corner, and `make synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and
+routes `kc_chol` to GDS (see "Place and route" below). `make equiv` proves the
+eight-unit block, synthesized unit by unit, equal to the RTL, and `make
+equiv-layout` proves a routed netlist equal to
 the netlist its layout started from. `make gls` simulates the routed netlist
 of the release layout from unknown values. The tools, their versions and the
 make target each one serves are listed in `tools/README.rst`.
@@ -216,8 +217,8 @@ unless a count is named.
 | Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +64.5 ps, 642,787 cells, 98,667 um2 | `make synth` |
 | Synthesis at 3.0 ns, slow corner, four dot units | no negative slack | +118.7 ps, 577,421 cells, 89,213 um2 | `make synth DOTS=4` |
-| Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make eqcheck` |
-| Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make eqcheck-layout` |
+| Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
+| Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
 ### QR engine
@@ -291,9 +292,9 @@ Cholesky engine:
   budget) and with eight after 2,323 s (the memory budget). Both count as
   failures, and neither was repeated on the final netlists. The routed release netlist is
   proved equal to the netlist its layout started from (`make
-  eqcheck-layout`), but that netlist is flat, and a flat netlist of this size
+  equiv-layout`), but that netlist is flat, and a flat netlist of this size
   is beyond the equivalence tool's guidance limit, so it has no proof against
-  the RTL. The unit-by-unit proof of `make eqcheck` covers a netlist of the
+  the RTL. The unit-by-unit proof of `make equiv` covers a netlist of the
   eight-unit block that synthesis builds unit by unit for it, not the flat
   netlist of `make synth`.
 - The gate-level run uses the platform's plain flip-flop models for
