@@ -306,7 +306,14 @@ Cholesky engine:
   is beyond the equivalence tool's guidance limit, so it has no proof against
   the RTL. The unit-by-unit proof of `make equiv` covers a netlist of the
   eight-unit block that synthesis builds unit by unit for it, not the flat
-  netlist of `make synth`.
+  netlist of `make synth`. Two attempts to close the chain synthesized the
+  release netlist with its units kept as modules, proved each module against
+  its RTL and routed that netlist. The routed netlist was proved equal to it,
+  and 9 of its 10 modules were proved, but the proof of `kc_dot_array` ended
+  undecided both times, at best with 1,353 compare points open after 1,791 s.
+  Keeping the units also cost the netlist 107 ps (four dot units) and 123 ps
+  (eight) of slack in synthesis, so that flow was not adopted and the
+  figures above come from the flat netlist.
 - The gate-level run uses the platform's plain flip-flop models for
   `DFFHQNx1` to `DFFHQNx3` instead of its table models, which ran about nine
   times slower. Both give an unknown output for an unknown data input.
