@@ -247,30 +247,20 @@ the routing configuration with four dot units (`make pnr DOTS=4`), with 16
 slots and every other resource as shipped. The OpenROAD flow scripts take the
 synthesized netlist to GDS at 3.0 ns, with setup timed at the slow (WC)
 corner and hold at the fast (BC) corner, and with the two landing-buffer
-macros placed. The port delays count from a virtual clock that stands for
-the clock at the external registers and follows the clock tree from the
-floorplan on, so the minimum input delays no longer need hold buffers
-against an ideal clock. The full eight-unit block was taken through the same
-flow with the earlier constraints, which timed the ports against the clock
-at its port, and also reached GDS. The configuration is described in
+macros placed. The full eight-unit block was taken through the same flow
+from the same RTL and also reached GDS. The configuration is described in
 `syn/README.rst`.
 
-Both layouts were made from the RTL of release 1.0. The changes since then
-(the shared register file and rings, the sequencer split into sub-units, the
-removal of the unreachable window refusals) leave the behaviour at the ports
-unchanged, but the layouts have not been made again from the current RTL.
-
-| Figure | Target | Four dot units (release) | Eight dot units (earlier constraints) |
+| Figure | Target | Four dot units (release) | Eight dot units |
 | --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +307.8 ps, 0 | +94.9 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +17.4 ps, 0 | +18.8 ps, 0 |
-| Setup worst slack at BC, hold worst slack at WC | no negative slack | +928.7 ps, +52.1 ps | not recorded |
-| Hold buffers put in by repair | none stated | 11,329 (about 21,900 with the earlier constraints) | not recorded |
-| Cells after routing (no fill or tap cells), macros | none stated | 663,510, 2 | 737,539, 2 |
-| Core area, utilization | none stated | 198,254 um2, 48.5% | 219,066 um2, 48.5% |
+| Setup worst slack, total negative slack, WC | no negative slack | +229.7 ps, 0 | +94.9 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +20.8 ps, 0 | +18.8 ps, 0 |
+| Cells after synthesis | none stated | 577,421 | 642,388 |
+| Cells after routing (no fill or tap cells), macros | none stated | 671,278, 2 | 737,539, 2 |
+| Core area, utilization | none stated | 198,302 um2, 48.7% | 219,066 um2, 48.5% |
 | Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 |
 | Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory on four cores | none stated | 45.6 min, 8.8 GB (machine shared with other jobs) | 21.4 min, 9.4 GB |
+| Run time and peak memory on four cores | none stated | 17.4 min, 8.6 GB | 21.4 min, 9.4 GB |
 
 Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`.
 
@@ -288,8 +278,8 @@ QR engine, which is not yet released:
 - After a weight change, the new weights took effect in the dispatch share
   only after about 80 records in `test_qr_traffic_weight_change`. The
   specification says "from the next scheduling round" and states no bound.
-- It has no coverage measurement, formal proofs, layout or equivalence check
-  yet.
+- It has no coverage measurement, formal proofs, mutants, layout or
+  equivalence check yet.
 - The DMA checks every AXI request against the client's window again before
   issuing it, which no legal stimulus can refuse, because the ranges were
   checked when the descriptor was parsed.
@@ -322,9 +312,10 @@ Cholesky engine:
   the 16 slots (4 with fewer dot units). The scheduler's unbounded proof runs
   on a package with 12 tags and 4 frames, and the full-size scheduler is
   proved to depth 10 only.
-- The router gives the virtual port clock one early and one late latency
-  for both corners (about 300 and 540 ps), so hold at the slow corner is
-  checked against a pessimistic latency.
+- Input minimum delays of 50 ps are taken against an ideal clock, while the
+  clock arrives inside the block about 475 ps later, so hold repair adds
+  about 21,900 buffers at the inputs. The constraints do not yet model the
+  clock latency at the external registers.
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
