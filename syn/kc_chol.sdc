@@ -4,14 +4,7 @@ set clk_period 3000
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# The port delays are budgets from the clock edge at the registers outside the block,
-# which sit as deep in the system's clock tree as those inside. They are given on a
-# virtual clock that synthesis and layout align with the arrival of clk_i at the
-# registers, some 500 ps after its port in the release layout. Timed from the edge at
-# the port, the minimum input delays cost about 21,900 hold buffers at the inputs.
-create_clock -name clk_io -period $clk_period
-
-set clk [get_clocks clk_io]
+set clk [get_clocks clk_i]
 
 # port groups
 set apb_in [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
