@@ -251,6 +251,12 @@ macros placed. The full eight-unit block was taken through the same flow
 from the same RTL and also reached GDS. The configuration is described in
 `syn/README.rst`.
 
+Both layouts were made from the RTL of release 1.0. The changes since then
+(the shared register file and rings, the sequencer split into sub-units and
+the removal of the unreachable window refusals) leave the behaviour at the
+ports unchanged, but the layouts have not been made again from the current
+RTL.
+
 | Figure | Target | Four dot units (release) | Eight dot units |
 | --- | --- | --- | --- |
 | Setup worst slack, total negative slack, WC | no negative slack | +229.7 ps, 0 | +94.9 ps, 0 |
@@ -315,7 +321,11 @@ Cholesky engine:
 - Input minimum delays of 50 ps are taken against an ideal clock, while the
   clock arrives inside the block about 475 ps later, so hold repair adds
   about 21,900 buffers at the inputs. The constraints do not yet model the
-  clock latency at the external registers.
+  clock latency at the external registers. A trial layout of the release
+  RTL with the port delays on a virtual clock that follows the clock tree
+  needed 11,329 hold buffers and met setup (+307.8 ps) and hold (+17.4 ps),
+  but the same constraints moved the synthesis estimate of the eight-unit
+  block 5 ps past the clock, so they were not adopted.
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
