@@ -173,8 +173,8 @@ described in `doc/qr_test_plan.rst`. `make coverage` runs the top-level suites i
 Verilator, on the shipped block and on a two-unit build, and fails under 90%
 line or branch coverage or when a cover point of the test plan is never hit.
 `make formal` runs the SymbiYosys proofs in `dv/formal/`. `make mutants`
-applies the 36 deliberate test bugs of `dv/mutants/mutants.csv` to copies of
-the RTL and fails if one survives that is neither proved equivalent nor
+applies the 66 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
+`kc_chol`, 30 in `kc_qr`) to copies of the RTL and fails if one survives that is neither proved equivalent nor
 waived. The Python packages are installed into `build/venv` from
 `dv/requirements.txt`.
 
@@ -212,11 +212,11 @@ unless a count is named.
 | Drain of a disabled client, net of memory time, factor and solve jobs | 2,048 cycles per job in a slot | factor jobs 3 cycles (606 whole), order-16 solves 263 cycles (1,358 whole) | `make test-clients` |
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Constrained-random soak, four seeds | every seed passes | 4 of 4 seeds pass, 1,038 jobs, 249 errors injected | `make soak-ci` |
-| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 208 times | `make coverage` |
-| Mutants (36 deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
+| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
+| Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
-| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +64.5 ps, 642,787 cells, 98,667 um2 | `make synth` |
-| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack | +118.7 ps, 577,421 cells, 89,213 um2 | `make synth DOTS=4` |
+| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +63.3 ps (the tool's layout estimate +24 ps), 640,994 cells, 98,435 um2 | `make synth` |
+| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack | +49.2 ps (the tool's layout estimate +50 ps), 576,545 cells, 89,282 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
 | Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
@@ -228,15 +228,16 @@ unless a count is named.
 | Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 9 of 9 tests | `make test-qr` |
 | QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 9 of 9 tests | `make test-qr-clients` |
 | Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-traffic` |
-| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 1,022 cycles for the longest job | `make test-qr-traffic` |
-| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,243 cycles | `make qr-perf-batch` |
-| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,898 cycles) | 1.14 times | `make qr-latency` |
+| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 986 cycles for the longest job | `make test-qr-traffic` |
+| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,290 cycles | `make qr-perf-batch` |
+| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,896 cycles) | 1.12 times | `make qr-latency` |
 | Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles | 0.95 to 1.05 | 0.978, 1.037, 0.980, 1.036 (at the test's seed only, see Known issues) | `make qr-fairness` |
 | R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
 | Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
+| Mutants of `kc_qr` (30 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack | +116.3 ps (the tool's layout estimate +48 ps), 378,586 cells, 59,778 um2 | `make synth-qr` |
 
 ## Place and route
