@@ -304,8 +304,8 @@ NumPy model of the first plan's number formats before the RTL was written.
      - high
      - While any enabled client holds no slot, two slots are kept free for
        the clients that hold none.
-     - ``test_qr02_idle_client`` (``make test-qr-clients``). The 1.5 times
-       latency target is not yet measured.
+     - ``test_qr02_idle_client`` (``make test-qr-clients``) and the latency
+       target (``make qr-latency``).
    * - QR-03
      - A slot rebound to another client's m = 3, n = 8 job wrote the old
        job's R rows 3 to 7.
@@ -368,17 +368,20 @@ NumPy model of the first plan's number formats before the RTL was written.
      - None needed. The tag rule of ``kc_chol`` keeps two tags for every
        client that holds fewer than two, so an idle client always finds a
        tag.
-     - ``test_qr02_idle_client``. The latency target is not yet measured.
+     - ``test_qr02_idle_client`` and ``make qr-latency``.
    * - QR-11
      - The specification stated no drain bound for a disabled client.
      - medium
-     - Not yet fixed. The bound is listed as a missing item in the README.
-     - None yet.
+     - The specification states 16,384 cycles per job that holds a slot,
+       counted as in ``kc_chol``.
+     - ``test_qr_traffic_disable_drain`` (``make test-qr-traffic``).
    * - QR-12
      - The targets and the accuracy limits appeared in neither document.
      - medium
-     - The architecture lists the targets. The bound on x is not yet stated.
-     - Not yet measured.
+     - The architecture lists the targets, and the specification states and
+       derives the bound on x.
+     - ``make qr-perf-batch``, ``make qr-latency``, ``make qr-fairness`` and
+       ``make qr-accuracy``.
    * - QR-13
      - The claim of 16 significant bits in x was one bit too loose, because
        the estimate lies between 2^26 and 2^28.
@@ -425,5 +428,4 @@ NumPy model of the first plan's number formats before the RTL was written.
      - high
      - Elements are 28 bits and c and s carry 22 fraction bits, which left
        every element within 0.6 LSB on the same kind of problems.
-     - ``make check-qr-model`` (400 random problems). The accuracy target
-       itself is not yet measured at the top level.
+     - ``make check-qr-model`` and ``make qr-accuracy``.
