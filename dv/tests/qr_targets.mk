@@ -9,7 +9,7 @@ $(call sim_cocotb,$(BUILD)/$(2),$(QR_TB_F),kc_qr_tb,$(1),$(CURDIR)/dv/tests:$(CU
 $(VENV_PY) dv/check_results.py $(BUILD)/$(2)/results.xml
 endef
 
-qr-perf-batch qr-latency qr-fairness qr-accuracy: EXTRA_ENV = COCOTB_TEST_FILTER=$(QR_TEST)
+qr-perf-batch qr-latency qr-accuracy: EXTRA_ENV = COCOTB_TEST_FILTER=$(QR_TEST)
 
 qr-perf-batch: QR_TEST = test_qr_batch_throughput
 qr-perf-batch: venv
@@ -19,9 +19,17 @@ qr-latency: QR_TEST = test_qr_idle_client_latency
 qr-latency: venv
 	$(call qr_target,test_kc_qr_perf,qr_latency)
 
-qr-fairness: QR_TEST = test_qr_weighted_issue_share
-qr-fairness: venv
-	$(call qr_target,test_kc_qr_perf,qr_fairness)
+# the issue share is measured on several traffic seeds, each in a folder of its own
+QR_SHARE_SEEDS ?= 1301 1302 1303 1304 1305 1306
+QR_SHARE_RUNS = $(addprefix qr-fairness-,$(QR_SHARE_SEEDS))
+
+.PHONY: $(QR_SHARE_RUNS)
+
+qr-fairness: $(QR_SHARE_RUNS)
+
+$(QR_SHARE_RUNS): EXTRA_ENV = COCOTB_TEST_FILTER=test_qr_weighted_issue_share QR_SHARE_SEED=$(@:qr-fairness-%=%)
+$(QR_SHARE_RUNS): venv
+	$(call qr_target,test_kc_qr_perf,qr_fairness_$(@:qr-fairness-%=%))
 
 qr-accuracy: QR_TEST = test_qr_random_accuracy
 qr-accuracy: venv

@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -22,6 +24,7 @@ WEIGHTS = (4, 2, 1, 1)
 SHARE_RING = 24
 WINDOW = 20000
 SHARE_BOUNDS = (0.95, 1.05)
+SHARE_SEED = int(os.environ.get("QR_SHARE_SEED", "1301"))
 
 
 async def probed_env(dut, seed):
@@ -201,7 +204,7 @@ async def test_qr_idle_client_latency(dut):
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_qr_weighted_issue_share(dut):
-    env, probe = await probed_env(dut, 1301)
+    env, probe = await probed_env(dut, SHARE_SEED)
     spans = SlotSpans(dut)
     clients = [QrClient(env, c, SHARE_RING) for c in range(len(WEIGHTS))]
     for client, weight in zip(clients, WEIGHTS):
@@ -210,7 +213,7 @@ async def test_qr_weighted_issue_share(dut):
 
     # mixed shapes and opcodes down to 1 x 1
     feeder = Feeder(env, None, budget=STALL_BUDGET)
-    sources = [shaped_tasks(np.random.default_rng([1301, c.index]), 0x1000 * (c.index + 1), None, (1, 65), (1, 9))
+    sources = [shaped_tasks(np.random.default_rng([SHARE_SEED, c.index]), 0x1000 * (c.index + 1), None, (1, 65), (1, 9))
                for c in clients]
     for client, source in zip(clients, sources):
         feeder.add(client, source)
@@ -225,7 +228,7 @@ async def test_qr_weighted_issue_share(dut):
     issues = np.array([probe.issues[c].count(*window) for c in range(len(WEIGHTS))])
     ratios = issues / max(issues.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     env.check(issues.sum() > 0, "no issue in the window")
-    figure("QR issue cycles in window", f"{issues.sum()} of {WINDOW}")
+    figure(f"QR issue cycles in window, seed {SHARE_SEED}", f"{issues.sum()} of {WINDOW}")
 
     # m x n charged by the jobs bound in the window, taking a client's binds to follow its ring order
     charged = np.array([sum(m * n for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
