@@ -85,7 +85,6 @@ module kc_qr_dma
     output logic                              m_axi_rready_o
 );
 
-  logic [NumSlots-1:0] slot_err;
   logic land_valid;
   logic sum_valid;
   logic [SlotW-1:0] row_slot;
@@ -116,7 +115,6 @@ module kc_qr_dma
       .move_entry_i        (move_entry),
       .skid_valid_i        (skid_valid),
       .skid_slot_i         (skid_slot),
-      .slot_err_o          (slot_err),
       .rd_err_valid_o      (rd_err_valid_o),
       .rd_err_slot_o       (rd_err_slot_o),
       .rd_done_valid_o     (rd_done_valid_o),
@@ -171,7 +169,6 @@ module kc_qr_dma
       .row_slot_i    (row_slot),
       .row_index_i   (row_index),
       .row_data_i    (m_axi_rdata_i),
-      .slot_err_i    (slot_err),
       .rready_o      (rready),
       .skid_valid_o  (skid_valid),
       .skid_slot_o   (skid_slot),

@@ -15,7 +15,6 @@ module kc_qr_dma_land
     input  logic          [    SlotW-1:0] row_slot_i,
     input  logic          [QrRowIdxW-1:0] row_index_i,
     input  logic          [    DataW-1:0] row_data_i,
-    input  logic          [ NumSlots-1:0] slot_err_i,
     output logic                          rready_o,
     output logic                          skid_valid_o,
     output logic          [    SlotW-1:0] skid_slot_o,
@@ -89,13 +88,11 @@ module kc_qr_dma_land
   logic [DataW-1:0] skid_data_q;
   logic skid_load;
   logic skid_write;
-  logic skid_drop;
   logic skid_valid_d;
   logic rready_q;
 
   assign skid_load = row_valid_i && port_read;
-  assign skid_write = skid_valid_q && !port_read && !slot_err_i[skid_place_q.slot];
-  assign skid_drop = skid_valid_q && !port_read && slot_err_i[skid_place_q.slot];
+  assign skid_write = skid_valid_q && !port_read;
   assign skid_valid_d = skid_load || (skid_valid_q && port_read);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,7 +210,6 @@ module kc_qr_dma_land
 
   `KC_COVER(skid_loaded_c, skid_load)
   `KC_COVER(skid_waits_c, skid_valid_q && port_read)
-  `KC_COVER(skid_dropped_c, skid_drop)
   `KC_COVER(moves_back_to_back_c, port_read && read_valid_q[ReadStages-2])
 `endif
 

@@ -23,7 +23,6 @@ module kc_qr_dma_rd
     input  logic             [  QrEntryW-1:0] move_entry_i,
     input  logic                              skid_valid_i,
     input  logic             [     SlotW-1:0] skid_slot_i,
-    output logic             [  NumSlots-1:0] slot_err_o,
     output logic                              rd_err_valid_o,
     output logic             [     SlotW-1:0] rd_err_slot_o,
     output logic                              rd_done_valid_o,
@@ -200,8 +199,6 @@ module kc_qr_dma_rd
   // burst stage
   logic burst_valid_q;
   burst_t burst_q;
-  logic burst_ok;
-  logic burst_refuse;
   logic burst_drop;
   logic burst_issue;
   logic burst_leave;
@@ -209,20 +206,8 @@ module kc_qr_dma_rd
   logic [BurstCountW-1:0] pick_len;
   logic ar_free;
 
-  assign burst_ok = in_window(
-      {
-        burst_q.line, BeatOffsetW'(0)
-      },
-      burst_bytes(
-          burst_q.last_beat
-      ),
-      cfg_i[burst_q.client].win_base,
-      cfg_i[burst_q.client].win_limit
-  );
-  assign burst_refuse = burst_valid_q && !burst_ok;
-
   // a burst picked just before its job failed is dropped instead of issued
-  assign burst_drop = burst_valid_q && (!burst_ok || slot_q[burst_q.slot].err);
+  assign burst_drop = burst_valid_q && slot_q[burst_q.slot].err;
   assign burst_leave = burst_drop || burst_issue;
   assign pick_go = pick_valid && free_any && (!burst_valid_q || burst_leave);
   assign pick_len = len_q[pick_slot];
@@ -259,53 +244,30 @@ module kc_qr_dma_rd
   // descriptor fetch
   logic desc_valid_q;
   kc_desc_rd_req_t desc_q;
-  logic [BurstLenW-1:0] desc_count_q;
-  logic desc_ok;
   logic desc_issue;
-  logic desc_refuse;
-  logic desc_refuse_last;
 
   assign desc_rd_req_ready_o = !desc_valid_q;
-  assign desc_ok = in_window(
-      desc_q.addr,
-      burst_bytes(
-          desc_q.len
-      ),
-      cfg_i[desc_q.client].win_base,
-      cfg_i[desc_q.client].win_limit
-  );
-  assign desc_issue = desc_valid_q && desc_ok && !ctx_busy_q[DescCtx] && ar_free;
-
-  // a refused fetch answers with error beats once the descriptor context is idle, so they never
-  // meet real descriptor beats on the port
-  assign desc_refuse = desc_valid_q && !desc_ok && !ctx_busy_q[DescCtx];
-  assign desc_refuse_last = desc_count_q == desc_q.len;
+  assign desc_issue = desc_valid_q && !ctx_busy_q[DescCtx] && ar_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
       desc_q <= '0;
-      desc_count_q <= '0;
     end else begin
       if (desc_rd_req_valid_i && desc_rd_req_ready_o) begin
         desc_valid_q <= 1'b1;
         desc_q <= desc_rd_req_i;
-        desc_count_q <= '0;
-      end else if (desc_issue || (desc_refuse && desc_refuse_last)) begin
+      end else if (desc_issue) begin
         desc_valid_q <= 1'b0;
-      end else if (desc_refuse) begin
-        desc_count_q <= desc_count_q + BurstLenW'(1);
       end
     end
   end
 
-  always_comb begin
-    desc_rd_beat_valid_o = r_desc || desc_refuse;
-    desc_rd_beat_o.client = r_desc ? r_entry.slot[ClientW-1:0] : desc_q.client;
-    desc_rd_beat_o.data = r_desc ? m_axi_rdata_i : '0;
-    desc_rd_beat_o.err = r_desc ? r_failed : 1'b1;
-    desc_rd_beat_o.last = r_desc ? m_axi_rlast_i : desc_refuse_last;
-  end
+  assign desc_rd_beat_valid_o = r_desc;
+  assign desc_rd_beat_o.client = r_entry.slot[ClientW-1:0];
+  assign desc_rd_beat_o.data = m_axi_rdata_i;
+  assign desc_rd_beat_o.err = r_failed;
+  assign desc_rd_beat_o.last = m_axi_rlast_i;
 
   // read address
   logic ar_valid_q;
@@ -449,8 +411,7 @@ module kc_qr_dma_rd
       picked = pick_go && (pick_slot == SlotW'(s));
       ended = r_burst_end && (r_entry.slot == SlotW'(s));
       dropped = burst_drop && (burst_q.slot == SlotW'(s));
-      failed = (burst_refuse && burst_q.slot == SlotW'(s)) ||
-          (r_data && r_failed && (r_entry.slot == SlotW'(s)));
+      failed = r_data && r_failed && (r_entry.slot == SlotW'(s));
       slot_d[s] = slot_q[s];
       if (bind_valid_i && bind_i.slot == SlotW'(s)) begin
         slot_d[s] = '{
@@ -493,7 +454,6 @@ module kc_qr_dma_rd
           slot_d[s].phase = PhaseIdle;
         end
       end
-      slot_err_o[s] = slot_q[s].err;
     end
   end
 
@@ -544,6 +504,28 @@ module kc_qr_dma_rd
       desc_req_boundary_a,
       desc_rd_req_valid_i |-> 32'(desc_rd_req_i.addr[BoundaryW-1:BeatOffsetW]) + 32'(desc_rd_req_i.len) < 32'(MaxBurst))
 
+  // window of every request
+  // every range was checked against the window before its request reached this unit, and that
+  // check holds at the bus only if the window of the client stays put while it has a request here
+  logic [NumClients-1:0] client_held;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      client_held[c] = (desc_rd_req_valid_i && desc_rd_req_i.client == ClientW'(c)) ||
+          (desc_valid_q && desc_q.client == ClientW'(c)) ||
+          (bind_valid_i && bind_i.client == ClientW'(c)) ||
+          (burst_valid_q && burst_q.client == ClientW'(c)) ||
+          (ar_valid_q && ar_client_q == ClientW'(c));
+      for (int s = 0; s < NumSlots; s++) begin
+        if (slot_q[s].phase != PhaseIdle && slot_q[s].client == ClientW'(c)) client_held[c] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    `KC_ASSERT(window_held_a, client_held[c] |=> $stable({cfg_i[c].win_base, cfg_i[c].win_limit}))
+  end
+
   // requests inside the owner's window and its 256-byte group
   `KC_ASSERT(ar_window_a, m_axi_arvalid_o |-> in_window(m_axi_araddr_o, burst_bytes(ar_len_q),
                                                         cfg_i[ar_client_q].win_base,
@@ -583,9 +565,7 @@ module kc_qr_dma_rd
       r_data && r_entry.stream |-> FreeW'(slot_q[r_entry.slot].moved) + FreeW'(QrLandEntries) > FreeW'(r_entry.row))
 
   `KC_COVER(all_ctx_busy_c, &ctx_busy_q[DescCtx-1:0])
-  `KC_COVER(burst_refused_c, burst_refuse)
-  `KC_COVER(burst_dropped_c, burst_drop && burst_ok)
-  `KC_COVER(desc_refused_c, desc_refuse && desc_refuse_last)
+  `KC_COVER(burst_dropped_c, burst_drop)
   `KC_COVER(row_error_c, r_data && r_failed)
   `KC_COVER(beat_dropped_c, r_data && !r_failed && slot_q[r_entry.slot].err)
   `KC_COVER(

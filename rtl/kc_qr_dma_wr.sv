@@ -74,8 +74,6 @@ module kc_qr_dma_wr
   typedef struct packed {
     logic [QrTagW-1:0] tag;
     logic last;
-    // refused by the window check, no response comes back
-    logic refused;
   } resp_t;
 
   typedef struct packed {
@@ -152,10 +150,10 @@ module kc_qr_dma_wr
   logic [LineW-1:0] rec_line_q;
   kc_qr_rec_word_t rec_word0_q;
   kc_qr_rec_word1_t rec_word1_q;
-  logic rec_leave;
+  logic rec_grant;
   logic rec_take;
 
-  assign rec_req_ready_o = !rec_valid_q || rec_leave;
+  assign rec_req_ready_o = !rec_valid_q || rec_grant;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,27 +173,6 @@ module kc_qr_dma_wr
       rec_word1_q <= rec_req_i.word1;
     end
   end
-
-  // window checks
-  logic data_ok;
-  logic rec_ok;
-
-  assign data_ok = in_window(
-      {
-        buf_head.line, BeatOffsetW'(0)
-      },
-      BeatRange,
-      cfg_i[buf_head.client].win_base,
-      cfg_i[buf_head.client].win_limit
-  );
-  assign rec_ok = in_window(
-      {
-        rec_line_q, BeatOffsetW'(0)
-      },
-      BeatRange,
-      cfg_i[rec_client_q].win_base,
-      cfg_i[rec_client_q].win_limit
-  );
 
   // in-order queue of data responses
   logic resp_push;
@@ -237,28 +214,17 @@ module kc_qr_dma_wr
   assign write_free = (!aw_owed_q || aw_take) && (!w_owed_q || w_take);
 
   // pick between data and records
-  logic [NumClients-1:0][RecCountW-1:0] rec_bus_q;
-  logic b_rec;
-  logic data_refuse;
   logic data_want;
   logic data_grant;
-  logic rec_refuse;
-  logic rec_grant;
   logic prefer_rec_q;
 
-  assign data_refuse = buf_valid && !data_ok && resp_room;
-  assign data_want = buf_valid && data_ok && resp_room;
-  assign rec_grant = rec_valid_q && rec_ok && write_free && (prefer_rec_q || !data_want);
+  assign data_want = buf_valid && resp_room;
+  assign rec_grant = rec_valid_q && write_free && (prefer_rec_q || !data_want);
   assign data_grant = data_want && write_free && !rec_grant;
   assign write_load = data_grant || rec_grant;
-
-  // a refused record is answered only when its client has no record on the bus and no record
-  // response arrives in the same cycle, to keep the answers of a client in ring order
-  assign rec_refuse = rec_valid_q && !rec_ok && (rec_bus_q[rec_client_q] == '0) && !b_rec;
-  assign rec_leave = rec_grant || rec_refuse;
-  assign buf_pop = data_grant || data_refuse;
+  assign buf_pop = data_grant;
   assign resp_push = buf_pop;
-  assign resp_entry = '{tag: buf_head.tag, last: buf_head.last, refused: !data_ok};
+  assign resp_entry = '{tag: buf_head.tag, last: buf_head.last};
 
   write_t data_write;
   write_t rec_write;
@@ -321,29 +287,28 @@ module kc_qr_dma_wr
   assign m_axi_wstrb_o = write_q.strb;
   assign m_axi_wlast_o = 1'b1;
 
-  // write responses, with bready low for the cycle a refused entry leaves the queue head
+  // write responses
   logic bready_q;
   logic b_take;
   logic b_data;
+  logic b_rec;
   logic b_failed;
   logic [ClientW-1:0] b_client;
-  logic head_refused;
 
-  assign head_refused = resp_valid && resp_head.refused;
-  assign m_axi_bready_o = bready_q && !head_refused;
+  assign m_axi_bready_o = bready_q;
   assign b_take = m_axi_bvalid_i && m_axi_bready_o;
   assign b_data = b_take && (m_axi_bid_i == DataWrId);
   assign b_rec = b_take && (m_axi_bid_i != DataWrId);
   assign b_failed = m_axi_bresp_i == AxiRespSlverr || m_axi_bresp_i == AxiRespDecerr;
   assign b_client = ClientW'(m_axi_bid_i - RecWrIdBase);
-  assign resp_pop = b_data || (bready_q && head_refused);
+  assign resp_pop = b_data;
 
   // errors per job tag
   logic [QrNumTags-1:0] err_q;
   logic [QrNumTags-1:0] err_d;
   logic head_err;
 
-  assign head_err = err_q[resp_head.tag] || head_refused || (b_data && b_failed);
+  assign head_err = err_q[resp_head.tag] || (b_data && b_failed);
 
   always_comb begin
     err_d = err_q;
@@ -362,7 +327,6 @@ module kc_qr_dma_wr
       bready_q <= 1'b0;
       err_q <= '0;
       rec_count_q <= '0;
-      rec_bus_q <= '0;
       wr_done_valid_o <= 1'b0;
       wr_done_o <= '0;
       rec_ack_valid_o <= 1'b0;
@@ -375,17 +339,11 @@ module kc_qr_dma_wr
         rec_count_q[c] <= rec_count_q[c] +
             RecCountW'(rec_take && rec_req_i.client == ClientW'(c)) -
             RecCountW'(rec_ack_valid_o && rec_ack_o.client == ClientW'(c));
-        rec_bus_q[c] <= rec_bus_q[c] +
-            RecCountW'(rec_grant && rec_client_q == ClientW'(c)) -
-            RecCountW'(b_rec && b_client == ClientW'(c));
       end
       wr_done_valid_o <= resp_pop && resp_head.last;
       wr_done_o <= '{tag: resp_head.tag, wr_err: head_err};
-      rec_ack_valid_o <= b_rec || rec_refuse;
-      rec_ack_o <= b_rec ?
-      '{client: b_client, err: b_failed}
-      :
-      '{client: rec_client_q, err: 1'b1};
+      rec_ack_valid_o <= b_rec;
+      rec_ack_o <= '{client: b_client, err: b_failed};
       wb_credit_o <= buf_pop;
     end
   end
@@ -417,6 +375,8 @@ module kc_qr_dma_wr
   logic [RespCountW:0] w_count_q;
   logic [RespCountW:0] data_open_q;
   logic [NumClients-1:0][RecCountW-1:0] rec_open_q;
+  logic [NumClients-1:0][BufCountW-1:0] buf_held_q;
+  logic [NumClients-1:0] client_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,6 +384,7 @@ module kc_qr_dma_wr
       w_count_q   <= '0;
       data_open_q <= '0;
       rec_open_q  <= '0;
+      buf_held_q  <= '0;
     end else begin
       aw_count_q <= aw_count_q + (RespCountW + 1)'(aw_take);
       w_count_q <= w_count_q + (RespCountW + 1)'(w_take);
@@ -433,7 +394,21 @@ module kc_qr_dma_wr
         rec_open_q[c] <= rec_open_q[c] +
             RecCountW'(aw_take && m_axi_awid_o == RecWrIdBase + AxiIdW'(c)) -
             RecCountW'(b_rec && b_client == ClientW'(c));
+        buf_held_q[c] <= buf_held_q[c] +
+            BufCountW'(beat_valid_i && beat_job.client == ClientW'(c)) -
+            BufCountW'(buf_pop && buf_head.client == ClientW'(c));
       end
+    end
+  end
+
+  // the addresses were checked against the window and the ring before they reached this unit, and
+  // that check holds at the bus only if both stay put while the client has a write here
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      client_held[c] = (beat_valid_i && beat_job.client == ClientW'(c)) ||
+          (buf_held_q[c] != '0) || (aw_owed_q && write_q.client == ClientW'(c)) ||
+          (rec_req_valid_i && rec_req_i.client == ClientW'(c)) ||
+          (rec_valid_q && rec_client_q == ClientW'(c));
     end
   end
 
@@ -469,25 +444,27 @@ module kc_qr_dma_wr
   `KC_ASSERT(
       aw_record_owner_a,
       m_axi_awvalid_o && m_axi_awid_o != DataWrId |-> m_axi_awid_o == RecWrIdBase + AxiIdW'(write_q.client))
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    `KC_ASSERT(
+        window_held_a,
+        client_held[c] |=> $stable({cfg_i[c].win_base, cfg_i[c].win_limit, cfg_i[c].ring_base}))
+  end
 
   // buffers and queues
   `KC_ASSERT(beat_buffer_room_a, beat_valid_i |-> buf_ready)
   `KC_ASSERT(resp_queue_room_a, resp_push |-> resp_room)
-  `KC_ASSERT(b_data_matches_a, b_data |-> resp_valid && !resp_head.refused)
+  `KC_ASSERT(b_data_matches_a, b_data |-> resp_valid)
   `KC_ASSERT(rec_count_room_a, rec_take |-> rec_count_q[rec_req_i.client] != RecCountW'(QrNumTags))
   `KC_ASSERT(rec_ack_owed_a, rec_ack_valid_o |-> rec_count_q[rec_ack_o.client] != '0)
   `KC_ASSERT(beat_index_a, beat_valid_i |-> beat_i.index <= QrColsW'(QrMaxCols))
 
-  `KC_COVER(data_refused_c, data_refuse)
-  `KC_COVER(record_refused_c, rec_refuse)
   `KC_COVER(data_error_c, b_data && b_failed)
   `KC_COVER(record_error_c, b_rec && b_failed)
   `KC_COVER(beat_buffer_full_c, buf_count == BufCountW'(QrWbCredits))
-  `KC_COVER(both_wait_c, buf_valid && data_ok && rec_valid_q && rec_ok)
+  `KC_COVER(both_wait_c, buf_valid && rec_valid_q)
   `KC_COVER(aw_ahead_of_w_c, aw_take && m_axi_wvalid_o && !w_take)
   `KC_COVER(w_ahead_of_aw_c, w_take && m_axi_awvalid_o && !aw_take)
   `KC_COVER(aw_and_w_c, aw_take && w_take)
-  `KC_COVER(refused_last_c, data_refuse && buf_head.last)
   `KC_COVER(resp_queue_full_c, !resp_room)
 `endif
 

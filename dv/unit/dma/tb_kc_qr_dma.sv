@@ -11,17 +11,14 @@ module tb_kc_qr_dma;
   localparam int LineShift = 5;
   localparam logic [AddrW-1:0] WindowSize = 32'h0080_0000;
   localparam int JobRegion = 'h1000;
-  localparam int RecordClient = 3;
-  localparam int RefusedRingIndex = 100;
+  localparam int WindowMargin = 'h1000;
 
   typedef logic [AddrW-LineShift-1:0] line_t;
 
   // job kinds
   typedef enum int {
     JobNormal,
-    JobReadError,
-    JobReadRefused,
-    JobWriteRefused
+    JobReadError
   } job_kind_e;
 
   typedef struct {
@@ -53,7 +50,6 @@ module tb_kc_qr_dma;
     int client;
     logic [AddrW-1:0] addr;
     logic [DataW-1:0] data;
-    bit refused;
     bit answered;
     bit b_err;
   } record_t;
@@ -89,7 +85,6 @@ module tb_kc_qr_dma;
     int client;
     logic [AddrW-1:0] addr;
     int len;
-    bit refused;
   } desc_t;
 
   typedef struct {
@@ -318,8 +313,7 @@ module tb_kc_qr_dma;
     int length;
 
     pick = $urandom_range(0, 99);
-    job.kind = (pick < 8) ? JobReadError : (pick < 13) ? JobReadRefused :
-        (pick < 18) ? JobWriteRefused : JobNormal;
+    job.kind = (pick < 8) ? JobReadError : JobNormal;
     job.client = $urandom_range(0, NumClients - 1);
     pick = $urandom_range(0, 9);
     job.rows = (pick == 0) ? 1 : (pick == 1) ? 16 : (pick == 2) ? 17 : (pick == 3) ? 64 :
@@ -330,18 +324,11 @@ module tb_kc_qr_dma;
     job.with_x = $urandom_range(0, 1);
     region = window_base(job.client) + AddrW'((index + 1) * JobRegion);
     job.a_addr = region + AddrW'($urandom_range(0, 7) * BeatBytes);
-    if (job.kind == JobReadRefused) begin
-      job.a_addr = window_limit(job.client) - AddrW'($urandom_range(0, job.rows - 1) * BeatBytes);
-    end
     job.r_addr = region + 32'h0a00;
     job.x_addr = region + 32'h0c00;
-    if (job.kind == JobWriteRefused) begin
-      job.r_addr = window_limit(job.client) - AddrW'($urandom_range(0, job.cols - 1) * BeatBytes);
-      job.x_addr = window_limit(job.client);
-    end
-    job.read_err = job.kind == JobReadError || job.kind == JobReadRefused;
+    job.read_err = job.kind == JobReadError;
     job.scan_expected = !job.read_err;
-    job.write_err = job.kind == JobWriteRefused;
+    job.write_err = 1'b0;
     job.writes_open = 0;
     job.slot = -1;
     job.tag = -1;
@@ -394,7 +381,6 @@ module tb_kc_qr_dma;
       cfg[c].weight = 4'd1;
       cfg[c].ring_base = window_base(c) + 32'h0040_0000;
     end
-    cfg[RecordClient].ring_base = window_limit(RecordClient) - AddrW'(RefusedRingIndex * BeatBytes);
   end
 
   // sequencer model, one slot per job
@@ -419,7 +405,7 @@ module tb_kc_qr_dma;
   bit tag_busy[QrNumTags];
   int next_job = 0;
   int jobs_ended = 0;
-  int refused_active[NumClients];
+  int jobs_open[NumClients];
   int credits = QrWbCredits;
   move_t moves[$];
   int wr_done_order[$];
@@ -449,16 +435,14 @@ module tb_kc_qr_dma;
           if (slot_state[s] == SlotFree && slot_free_at[s] <= cycle) free_slots.push_back(s);
         end
         for (int t = 0; t < QrNumTags; t++) if (!tag_busy[t]) free_tags.push_back(t);
-        if (next_job < NumJobs && free_slots.size() != 0 && free_tags.size() != 0 && $urandom_range(
-                0, 3
-            ) != 0 && !(jobs[next_job].kind == JobReadRefused &&
-                        refused_active[jobs[next_job].client] != 0)) begin
+        if (next_job < NumJobs && free_slots.size() != 0 && free_tags.size() != 0 &&
+            $urandom_range(0, 3) != 0) begin
           automatic int   s = free_slots[$urandom_range(0, free_slots.size()-1)];
           automatic job_t job = jobs[next_job];
           job.slot = s;
           job.tag = free_tags[$urandom_range(0, free_tags.size()-1)];
           jobs[next_job] = job;
-          if (job.kind == JobReadRefused) refused_active[job.client]++;
+          jobs_open[job.client]++;
           slot_state[s] = SlotReading;
           slot_job[s]   = next_job;
           for (int e = 0; e < QrLandEntries; e++) slot_land_count[s][e] = 0;
@@ -560,13 +544,8 @@ module tb_kc_qr_dma;
               sat: 1'b0
           };
           credits--;
-          if (inside_window(jobs[j].client, addr, BeatBytes)) begin
-            data_writes.push_back('{job: j, addr: addr, strb: strb,
-                                  data: data & strobe_mask(strb)});
-            jobs[j].writes_open++;
-          end else begin
-            jobs[j].write_err = 1'b1;
-          end
+          data_writes.push_back('{job: j, addr: addr, strb: strb, data: data & strobe_mask(strb)});
+          jobs[j].writes_open++;
           slot_next_beat[s]++;
           if (index == beats - 1) begin
             wr_done_order.push_back(j);
@@ -690,7 +669,7 @@ module tb_kc_qr_dma;
             slot_free_at[s] = cycle + 1;
             jobs_ended++;
             tag_busy[jobs[j].tag] = 1'b0;
-            if (jobs[j].kind == JobReadRefused) refused_active[jobs[j].client]--;
+            jobs_open[jobs[j].client]--;
           end else if (slot_next_move[s] == jobs[j].rows) begin
             slot_state[s] = SlotWriting;
           end
@@ -715,6 +694,7 @@ module tb_kc_qr_dma;
           end
           if (jobs[j].writes_open != 0) fail($sformatf("job %0d ended with writes open", j));
           tag_busy[jobs[j].tag] = 1'b0;
+          jobs_open[jobs[j].client]--;
         end
       end
     end
@@ -745,8 +725,8 @@ module tb_kc_qr_dma;
           fail("read burst shape");
         end
         if (arid == AxiIdW'(NumRdCtx - 1)) begin
-          if (desc_reqs.size() == 0 || desc_reqs[0].refused ||
-              araddr != desc_reqs[0].addr || int'(arlen) != desc_reqs[0].len) begin
+          if (desc_reqs.size() == 0 || araddr != desc_reqs[0].addr ||
+              int'(arlen) != desc_reqs[0].len) begin
             fail("descriptor read does not match the request");
           end
         end else begin
@@ -819,21 +799,7 @@ module tb_kc_qr_dma;
     end else begin
       if (desc_rd_req_valid && desc_rd_req_ready) begin
         desc_reqs.push_back('{client: int'(desc_rd_req.client), addr: desc_rd_req.addr,
-                            len: int'(desc_rd_req.len),
-                            refused:
-                            !
-                            inside_window
-                            (
-                                int'(
-                                desc_rd_req.client
-                                ),
-                                desc_rd_req.addr,
-                                (
-                                int'(desc_rd_req.len) + 1
-                                ) *
-                                BeatBytes
-                            )
-                            });
+                            len: int'(desc_rd_req.len)});
         desc_rd_req_valid <= 1'b0;
         desc_sent++;
       end
@@ -844,16 +810,13 @@ module tb_kc_qr_dma;
         automatic int client = $urandom_range(0, NumClients - 1);
         automatic int first = $urandom_range(0, 7);
         automatic int len = $urandom_range(0, 7 - first);
-        automatic bit refused = $urandom_range(0, 9) == 0;
         automatic
         logic [AddrW-1:0]
-        addr = (refused ? window_limit(
-            client
-        ) : window_base(
+        addr = window_base(
             client
         ) + 32'h0060_0000 + AddrW'($urandom_range(
             0, 63
-        ) * 256)) + AddrW'(first * BeatBytes);
+        ) * 256 + first * BeatBytes);
         desc_rd_req_valid <= 1'b1;
         desc_rd_req <= '{client: ClientW'(client), addr: addr, len: 3'(len)};
       end
@@ -867,11 +830,7 @@ module tb_kc_qr_dma;
           if (int'(desc_rd_beat.client) != req.client || desc_rd_beat.last !== last) begin
             fail("descriptor beat client or last");
           end
-          if (req.refused) begin
-            if (desc_rd_beat.err !== 1'b1 || desc_rd_beat.data !== '0) begin
-              fail("refused descriptor beat");
-            end
-          end else begin
+          begin
             automatic
             logic [DataW-1:0]
             data = read_line(
@@ -920,25 +879,24 @@ module tb_kc_qr_dma;
             client: c,
             addr: addr,
             data: DataW'({rec_req.word1, rec_req.word0}),
-            refused: !inside_window(c, addr, BeatBytes),
             answered: 1'b0,
             b_err: 1'b0
         };
         records[c].push_back(records_sent);
-        if (!record_info[records_sent].refused) record_writes[c].push_back(records_sent);
+        record_writes[c].push_back(records_sent);
         record_open[c]++;
         rec_req_valid <= 1'b0;
         records_sent++;
       end
 
-      // records come in runs, so a refused one meets earlier ones on the bus
+      // records come in runs, so that they meet data writes and each other
       if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
       if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords && record_run != 0) begin
         automatic int c = $urandom_range(0, NumClients - 1);
         record_run--;
         rec_req_valid <= 1'b1;
         rec_req.client <= ClientW'(c);
-        rec_req.ring_idx <= RingIdxW'($urandom_range(RefusedRingIndex / 2, 2 * RefusedRingIndex));
+        rec_req.ring_idx <= RingIdxW'($urandom);
         rec_req.word0 <= kc_qr_rec_word_t'($urandom);
         rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
       end
@@ -949,9 +907,7 @@ module tb_kc_qr_dma;
           fail($sformatf("record answer for client %0d without a record", c));
         end else begin
           automatic record_t rec = record_info[records[c].pop_front()];
-          if (rec.refused) begin
-            if (rec_ack.err !== 1'b1) fail("refused record answered without error");
-          end else if (!rec.answered) begin
+          if (!rec.answered) begin
             fail("record answered before its response");
           end else if (rec_ack.err !== rec.b_err) begin
             fail("record answer error");
@@ -1101,12 +1057,7 @@ module tb_kc_qr_dma;
 
   // corner cases reached, read through the hierarchy
   int skid_loads = 0;
-  int skid_drops = 0;
-  int bursts_refused = 0;
   int bursts_dropped = 0;
-  int descs_refused = 0;
-  int data_refused = 0;
-  int records_refused = 0;
   int contexts_full = 0;
   int buffer_full = 0;
   int queue_full = 0;
@@ -1115,12 +1066,7 @@ module tb_kc_qr_dma;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       skid_loads += dut.u_land.skid_load;
-      skid_drops += dut.u_land.skid_drop;
-      bursts_refused += dut.u_rd.burst_refuse;
-      bursts_dropped += dut.u_rd.burst_drop && dut.u_rd.burst_ok;
-      descs_refused += dut.u_rd.desc_refuse && dut.u_rd.desc_refuse_last;
-      data_refused += dut.u_wr.data_refuse;
-      records_refused += dut.u_wr.rec_refuse;
+      bursts_dropped += dut.u_rd.burst_drop;
       contexts_full += &dut.u_rd.ctx_busy_q[NumRdCtx-2:0];
       buffer_full += dut.u_wr.buf_count == QrWbCredits;
       queue_full += !dut.u_wr.resp_room;
@@ -1131,7 +1077,7 @@ module tb_kc_qr_dma;
   // every model starts again from nothing, also after a reset in mid-traffic
   task automatic start_over();
     for (int j = 0; j < NumJobs; j++) make_job(j);
-    foreach (refused_active[c]) refused_active[c] = 0;
+    foreach (jobs_open[c]) jobs_open[c] = 0;
     for (int s = 0; s < NumSlots; s++) begin
       slot_state[s] = SlotFree;
       slot_job[s] = 0;
@@ -1216,18 +1162,14 @@ module tb_kc_qr_dma;
     $display("data writes %0d, records %0d, descriptor reads %0d, read bursts %0d, beats %0d",
              data_writes_seen, record_acks, desc_done, reads_seen, read_beats);
     $display("interleaved beats %0d, cycles %0d", interleaved, cycle);
-    $display("skid loads %0d, skid drops %0d, bursts refused %0d, bursts dropped %0d", skid_loads,
-             skid_drops, bursts_refused, bursts_dropped);
-    $display("descriptor reads refused %0d, data writes refused %0d, records refused %0d",
-             descs_refused, data_refused, records_refused);
+    $display("skid loads %0d, bursts dropped %0d", skid_loads, bursts_dropped);
     $display("cycles with every data context busy %0d", contexts_full);
     $display("cycles with the beat buffer full %0d, with the response queue full %0d", buffer_full,
              queue_full);
     $display("scans with the smallest shift %0d", smallest_shifts);
     $display("writes in joined phases %0d, data taken ahead %0d, address taken ahead %0d",
              joined_writes, w_ahead, aw_ahead);
-    if (skid_loads == 0 || bursts_refused == 0 || descs_refused == 0 || data_refused == 0 ||
-        records_refused == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
+    if (skid_loads == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
         queue_full == 0 || smallest_shifts == 0 || joined_writes == 0 || w_ahead == 0 ||
         aw_ahead == 0) begin
       fail("a corner case was not reached");
