@@ -221,6 +221,40 @@ module kc_qr_dma
   );
 
 `ifndef SYNTHESIS
+  // jobs from bind to their last data beat, or to the end of reads that failed
+  logic [NumSlots-1:0] job_open_q;
+  logic [NumSlots-1:0][ClientW-1:0] job_client_q;
+  logic [NumClients-1:0] job_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q   <= '0;
+      job_client_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (bind_valid_i && bind_i.slot == SlotW'(s)) begin
+          job_open_q[s]   <= 1'b1;
+          job_client_q[s] <= bind_i.client;
+        end else if ((beat_valid_i && beat_i.last && beat_i.slot == SlotW'(s)) ||
+                     (rd_done_valid_o && rd_done_o.err && rd_done_o.slot == SlotW'(s))) begin
+          job_open_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    job_held = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (job_open_q[s]) job_held[job_client_q[s]] = 1'b1;
+    end
+  end
+
+  // the addresses of a job come from ranges checked before its bind
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client
+    `KC_ASSERT(job_window_held_a, job_held[c] |=> $stable({cfg_i[c].win_base, cfg_i[c].win_limit}))
+  end
+
   // no transfer is offered or accepted while the block is in reset
   reset_quiet_a :
   assert property (@(posedge clk_i) !rst_ni |-> !(m_axi_arvalid_o || m_axi_awvalid_o ||

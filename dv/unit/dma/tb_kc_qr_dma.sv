@@ -1055,6 +1055,26 @@ module tb_kc_qr_dma;
     end
   end
 
+  // a window moves only while the unit holds nothing of its client, and it always keeps every job,
+  // descriptor and record of the client inside
+  int window_moves = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && $urandom_range(0, 7) == 0) begin
+      automatic int c = $urandom_range(0, NumClients - 1);
+      automatic bit wide = $urandom_range(0, 1);
+      automatic bit idle = jobs_open[c] == 0 && record_open[c] == 0 &&
+          !(desc_rd_req_valid && int'(desc_rd_req.client) == c) &&
+          !(rec_req_valid && int'(rec_req.client) == c);
+      foreach (desc_reqs[k]) if (desc_reqs[k].client == c) idle = 1'b0;
+      if (idle && (cfg[c].win_base == window_base(c)) == wide) begin
+        cfg[c].win_base <= window_base(c) - (wide ? AddrW'(WindowMargin) : '0);
+        cfg[c].win_limit <= window_limit(c) + (wide ? AddrW'(WindowMargin) : '0);
+        window_moves++;
+      end
+    end
+  end
+
   // corner cases reached, read through the hierarchy
   int skid_loads = 0;
   int bursts_dropped = 0;
@@ -1162,7 +1182,8 @@ module tb_kc_qr_dma;
     $display("data writes %0d, records %0d, descriptor reads %0d, read bursts %0d, beats %0d",
              data_writes_seen, record_acks, desc_done, reads_seen, read_beats);
     $display("interleaved beats %0d, cycles %0d", interleaved, cycle);
-    $display("skid loads %0d, bursts dropped %0d", skid_loads, bursts_dropped);
+    $display("skid loads %0d, bursts dropped %0d, window moves %0d", skid_loads, bursts_dropped,
+             window_moves);
     $display("cycles with every data context busy %0d", contexts_full);
     $display("cycles with the beat buffer full %0d, with the response queue full %0d", buffer_full,
              queue_full);
