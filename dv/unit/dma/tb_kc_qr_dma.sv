@@ -400,6 +400,8 @@ module tb_kc_qr_dma;
   bit slot_scan_seen[NumSlots];
   bit slot_err_seen[NumSlots];
   bit slot_done_seen[NumSlots];
+  int slot_landed_at[NumSlots];
+  int slot_scan_at[NumSlots];
   int slot_next_beat[NumSlots];
   int slot_reads_after_err[NumSlots];
   bit tag_busy[QrNumTags];
@@ -452,6 +454,8 @@ module tb_kc_qr_dma;
           slot_scan_seen[s] = 1'b0;
           slot_err_seen[s] = 1'b0;
           slot_done_seen[s] = 1'b0;
+          slot_landed_at[s] = 0;
+          slot_scan_at[s] = 0;
           slot_next_beat[s] = 0;
           slot_reads_after_err[s] = 0;
           tag_busy[job.tag] = 1'b1;
@@ -591,6 +595,7 @@ module tb_kc_qr_dma;
                  "slot %0d row %0d landed before row %0d moved", s, row, row - QrLandEntries));
           end
           slot_landed[s][row] = 1'b1;
+          slot_landed_at[s] = cycle;
           slot_land_count[s][e]++;
         end
       end
@@ -614,6 +619,7 @@ module tb_kc_qr_dma;
           if (waiting > 1) fail($sformatf("scan of slot %0d with %0d rows not landed", s, waiting));
         end
         slot_scan_seen[s] = 1'b1;
+        slot_scan_at[s] = cycle;
       end
 
       if (rd_err_valid) begin
@@ -646,6 +652,19 @@ module tb_kc_qr_dma;
           end
         end
         slot_done_seen[s] = 1'b1;
+      end
+
+      // a slot whose rows have all landed reports the end of its reads one cycle after its last
+      // landed row and two after its scan, later only while other slots report theirs
+      for (int s = 0; s < NumSlots; s++) begin
+        automatic int j = slot_job[s];
+        automatic bit landed_all = 1'b1;
+        for (int r = 0; r < jobs[j].rows; r++) if (!slot_landed[s][r]) landed_all = 1'b0;
+        if (slot_state[s] == SlotReading && !slot_done_seen[s] && !jobs[j].read_err &&
+            slot_scan_seen[s] && landed_all && cycle > slot_landed_at[s] &&
+            cycle > slot_scan_at[s] + 1 && !rd_done_valid) begin
+          fail($sformatf("slot %0d read end late", s));
+        end
       end
 
       while (moves.size() != 0 && moves[0].due == cycle) begin
@@ -891,14 +910,17 @@ module tb_kc_qr_dma;
 
       // records come in runs, so that they meet data writes and each other
       if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
+      // a client has no more records open than it can hold job tags
       if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords && record_run != 0) begin
         automatic int c = $urandom_range(0, NumClients - 1);
-        record_run--;
-        rec_req_valid <= 1'b1;
-        rec_req.client <= ClientW'(c);
-        rec_req.ring_idx <= RingIdxW'($urandom);
-        rec_req.word0 <= kc_qr_rec_word_t'($urandom);
-        rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
+        if (record_open[c] < QrNumTags) begin
+          record_run--;
+          rec_req_valid <= 1'b1;
+          rec_req.client <= ClientW'(c);
+          rec_req.ring_idx <= RingIdxW'($urandom);
+          rec_req.word0 <= kc_qr_rec_word_t'($urandom);
+          rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
+        end
       end
       if (rec_ack_valid) begin
         automatic int c = rec_ack.client;
