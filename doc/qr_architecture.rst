@@ -61,7 +61,7 @@ Units
    * - DMA
      - ``kc_qr_dma``
      - read contexts, descriptor fetch, scan and column squares, landing
-       buffer, row streaming, R, x and record writes, window checks
+       buffer, row streaming, R, x and record writes
    * - Sequencer
      - ``kc_qr_seq``
      - two row contexts per slot, R-row busy and empty flags, zero skip,
@@ -268,10 +268,18 @@ landing write never waits for a move.
 
 Data beats arrive at I+21 in an eight-entry buffer whose free places are
 handed to the sequencer as write credits. Each beat is written as a
-single-beat burst on ID 0 once its address has passed the window check, and
-its response is matched to the job through an in-order queue. A job's
-data writes are finished when the response of its last beat has returned.
-Records are written on ID 1 + c as in ``kc_chol``.
+single-beat burst on ID 0, and its response is matched to the job through
+an in-order queue. A job's data writes are finished when the response of
+its last beat has returned. Records are written on ID 1 + c as in
+``kc_chol``.
+
+The DMA issues every request as it comes and does not check it against the
+window. The ring range is checked when the client is enabled, and the
+ranges of a job when its descriptor is parsed, so a job that would leave its
+window is never bound. The window and the ring can be written only while the
+client is drained, which excludes any fetch, job or record of the client in
+the DMA. The argument and the assertions that keep it checked are given in
+the QR engine test plan, section "Window of every request".
 
 An SLVERR or DECERR on a row read ends only that job. The DMA reports it to
 the sequencer at once, requests no further burst for the job, drops its

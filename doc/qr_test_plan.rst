@@ -78,7 +78,8 @@ Unit testbenches
    * - ``test-qr-dma``
      - ``kc_qr_dma``
      - a memory that reorders, interleaves, stalls and returns errors, and a
-       model of the scan, landing, streaming, writes and records
+       model of the scan, landing, streaming, read ends, writes and records,
+       with windows that move while their client has nothing in the unit
    * - ``test-qr-rstore``
      - ``kc_qr_rstore``
      - a model of the R store, the rank answers and the exponent choice
@@ -161,8 +162,79 @@ Invariants
      - the memory comparison of every top-level test,
        ``test_qr03_slot_rebind`` and ``test_qr_traffic_slot_reuse``
    * - No AXI address leaves the owner's window
-     - ``ar_window_a`` and ``aw_window_a`` in the DMA, and the bus monitor
-       of the environment
+     - ``ar_window_a``, ``aw_window_a`` and the held-window assertions of
+       the DMA (section "Window of every request"), and the bus monitor of
+       the environment
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
+
+Window of every request
+-----------------------
+
+The DMA does not check a request against the window when it issues it. An
+earlier version did, and answered a refusal with error beats for a
+descriptor read, a read error for a row burst, a refused entry in the
+response queue for a data write and an error answer without a write for a
+record. None of these could be reached by legal stimulus, for the following
+reasons, and they were removed:
+
+* the ring range is checked when ``ENABLE`` is set, and the ranges of
+  ``[A | b]``, R and, for ``OPCODE`` 1, x when the descriptor is parsed, so a
+  job whose ranges leave the window ends ``WINDOW_ERR`` without a bind;
+* ``RING_BASE``, ``RING_SIZE``, ``WIN_BASE`` and ``WIN_LIMIT`` can only be
+  written while the client is drained;
+* a drained client has no descriptor fetch pending or in flight, holds no job
+  tag and has no record pending, while a descriptor read lasts from the fetch
+  request to its last beat, a job holds its tag from dispatch until its
+  record is handed to the DMA, which covers its bind, reads and data writes,
+  and a record is pending from then until its write response;
+* every request lies inside a checked range. A descriptor read covers ring
+  entries only, a row burst never passes row m - 1, R is written as rows 0
+  to n - 1, x only for ``OPCODE`` 1, and a record over its own ring entry.
+  The ranges start on multiples of 32, so whole beats stay inside them.
+
+The skid buffer of the landing RAM also lost its drop path. A row beat
+enters the buffer only when it returned without error for a slot without
+one, and ``RREADY`` stays low while the buffer is full, so no read error can
+fail that slot before the row is written. Only a refused burst could do so.
+The cover properties of the removed paths (``desc_refused_c``,
+``burst_refused_c``, ``skid_dropped_c``, ``data_refused_c``,
+``refused_last_c`` and ``record_refused_c``) went with them.
+
+Assertions keep the invariant checked in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Property
+   * - ``ar_window_a``
+     - ``kc_qr_dma_rd``
+     - every AR burst lies inside the window of its client
+   * - ``aw_window_a``
+     - ``kc_qr_dma_wr``
+     - every AW beat lies inside the window of its client
+   * - ``window_held_a``
+     - ``kc_qr_dma_rd``
+     - ``WIN_BASE`` and ``WIN_LIMIT`` of a client do not change while one of
+       its descriptor reads waits at the input or is held, one of its jobs is
+       bound or has reads open, or one of its bursts is held, up to the AR
+       handshake
+   * - ``window_held_a``
+     - ``kc_qr_dma_wr``
+     - ``WIN_BASE``, ``WIN_LIMIT`` and ``RING_BASE`` of a client do not
+       change while one of its data beats or records waits at the input or
+       is held, up to the AW handshake
+   * - ``job_window_held_a``
+     - ``kc_qr_dma``
+     - ``WIN_BASE`` and ``WIN_LIMIT`` of a client do not change from the
+       bind of one of its jobs to its last data beat, or to the end of its
+       reads when they failed
+
+Together they show that each request lies in the window the client had when
+the request entered the DMA. The DMA testbench widens and narrows the window
+of a client that has nothing in the unit. Copies of it that moved windows
+regardless, or placed a job at the window limit, failed on the held-window
+assertions and on ``ar_window_a`` and ``aw_window_a``.
