@@ -66,7 +66,7 @@ elab:
 
 # unit tests, top-level tests and the measured targets
 test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci \
-	test-qr-units test-qr test-qr-clients qr-perf-batch qr-latency qr-fairness qr-accuracy
+	test-qr-units test-qr test-qr-clients qr-perf-batch qr-latency qr-fairness qr-accuracy qr-share
 
 test-rsqrt:
 	$(call sim_sv,$(BUILD)/rsqrt,$(CURDIR)/dv/unit/rsqrt/tb_kc_rsqrt.f,tb_kc_rsqrt,1)

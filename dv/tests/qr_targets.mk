@@ -34,3 +34,16 @@ $(QR_SHARE_RUNS): venv
 qr-accuracy: QR_TEST = test_qr_random_accuracy
 qr-accuracy: venv
 	$(call qr_target,test_kc_qr_accuracy,qr_accuracy)
+
+# the sharing tests at other weights, three clients and a weight change, one folder per test
+QR_SHARING_TESTS = equal-weights weights-8421 three-clients weight-change
+QR_SHARING_RUNS = $(addprefix qr-share-,$(QR_SHARING_TESTS))
+
+.PHONY: qr-share $(QR_SHARING_RUNS)
+
+qr-share: $(QR_SHARING_RUNS)
+
+$(QR_SHARING_RUNS): qr-share-%: venv
+	$(call qr_target,test_kc_qr_share,qr_share_$(subst -,_,$*))
+
+$(QR_SHARING_RUNS): EXTRA_ENV = COCOTB_TEST_FILTER=test_qr_share_$(subst -,_,$(@:qr-share-%=%))
