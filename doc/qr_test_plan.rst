@@ -166,3 +166,117 @@ Invariants
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
+
+Weighted sharing
+----------------
+
+The requirement on sharing is the issue share of ``make qr-fairness``: four
+saturating clients weighted 4:2:1:1 with mixed sizes, where each client's
+share of the issue cycles over 20,000 cycles, divided by its share of the
+weights, must lie within 0.95 to 1.05. ``make qr-share`` applies the same
+bound to other weights and to three clients, and follows the share through a
+weight change. These bounds are the requirement's bound carried over by the
+tests, not separate targets of the requirements. Each test runs in a build
+folder of its own (``build/qr_share_<name>``), and the runs go in parallel
+under ``make -j``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Test
+     - Clients and weights
+     - Bound
+   * - ``qr-share-equal-weights``
+     - ``test_qr_share_equal_weights``
+     - four, 1:1:1:1
+     - 0.95 to 1.05 over 20,000 cycles
+   * - ``qr-share-weights-8421``
+     - ``test_qr_share_weights_8421``
+     - four, 8:4:2:1
+     - 0.95 to 1.05 over 20,000 cycles
+   * - ``qr-share-three-clients``
+     - ``test_qr_share_three_clients``
+     - clients 0, 2 and 3 at 4:2:1, client 1 never enabled
+     - 0.95 to 1.05 over 20,000 cycles
+   * - ``qr-share-weight-change``
+     - ``test_qr_share_weight_change``
+     - four, 4:2:1:1, then 1:1:2:4
+     - 0.90 to 1.10 in every step of 2,000 cycles from 20,000 cycles after
+       the write on
+
+Load and measurement
+~~~~~~~~~~~~~~~~~~~~
+
+The load is that of ``test_qr_weighted_issue_share`` with rings of 32
+entries. A feeder tops up every loaded ring every 16 cycles with problems of
+m from 1 to 64 and n from 1 to 8, drawn uniformly with a random opcode from
+a generator seeded with the pair (seed, client). The memory answers after
+its fixed 100 cycles, with the random backpressure switched off. The weights
+are written before the clients are enabled, and the share is counted after
+4,000 cycles of warm-up.
+
+An issue is the sequencer's registered issue pulse. It is given to the
+client whose problem was last bound to the issue's slot by the scheduler's
+bind pulse. The ratio of client c is ``(issues_c / issues) / (weight_c /
+weights)``, summed over the loaded clients only. The mean number of slots
+each client held, from its bind to the sequencer's job end, is printed
+beside its share.
+
+A client is loaded only while it has a job waiting for a slot. A job counts
+as waiting from 400 cycles after the ``TAIL`` write that gave it to the
+block, which leaves time for its descriptor fetch, until its bind. A run in
+which any loaded client had no job waiting in some cycle of the measured
+span fails, because its share would then say nothing about the scheduler.
+With rings of 24 entries, as in ``test_qr_weighted_issue_share``, a client
+that holds eight or more slots can run out of waiting jobs.
+
+The three-client test writes ``WEIGHT`` 15 to client 1, which is never
+enabled, so a weight that is counted for a client without work shows up in
+the other shares. No problem may be bound for client 1.
+
+The weight-change test writes the new weights while every client has jobs
+in flight and counts the share against them in 16 steps of 2,000 cycles
+from the last write. The interface specification says only that a new
+weight applies from the next scheduling round (Kaposvar-CHOL interface
+specification, section "Requests that meet"), with no bound in cycles. The
+test prints the first step from which every later step stays within 0.90 to
+1.10, and requires that step to start at most 20,000 cycles after the write.
+That limit belongs to the test. Four steps before the write are printed
+against the old weights, to show how far a settled share moves in one step,
+and the last 20,000 cycles are printed as one window.
+
+Every record, R row, x beat and byte of memory of these runs is compared
+with the model as in the other top-level tests. After the share is counted
+the feeder stops, every posted job must retire, and the end checks of
+``test-qr-traffic`` follow: one job end per record, no slot held, every
+client register and the interrupt lines as the model, and one record write
+per retired entry. The seeds are 1401 to 1404 in the order of the table,
+and ``QR_SHARING_SEED`` in ``EXTRA_ENV`` moves them.
+
+Results
+~~~~~~~
+
+The current RTL misses every one of these bounds, and the four tests are
+listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Ratios, client 0 to 3
+   * - ``test_qr_share_equal_weights``
+     - 1.097, 1.084, 0.920, 0.899
+   * - ``test_qr_share_weights_8421``
+     - 0.896, 1.080, 0.992, 1.528
+   * - ``test_qr_share_three_clients``
+     - 1.007, client 1 off, 1.012, 0.947
+   * - ``test_qr_share_weight_change``
+     - no settled step within 32,000 cycles, and 1.024, 1.047, 0.992, 0.986
+       over the last 20,000 cycles
+
+After the weight change the old weights still held for about 6,000 cycles,
+and before it the steps of 2,000 cycles already ranged from 0.719 to 1.570
+against the old weights. At 8:4:2:1 the weight-1 client held 1.9 slots on
+average, close to the two slots that a client with fewer is served first
+to, while its weight share is worth about one slot.
