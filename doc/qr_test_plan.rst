@@ -252,7 +252,7 @@ the feeder stops, every posted job must retire, and the end checks of
 ``test-qr-traffic`` follow: one job end per record, no slot held, every
 client register and the interrupt lines as the model, and one record write
 per retired entry. The seeds are 1401 to 1404 in the order of the table,
-and ``QR_SHARING_SEED`` in ``EXTRA_ENV`` moves them.
+and ``make qr-share QR_SHARING_SEED=N`` runs them on seeds N to N + 3.
 
 Results
 ~~~~~~~
