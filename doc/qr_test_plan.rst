@@ -229,7 +229,7 @@ block, which leaves time for its descriptor fetch, until its bind. A run in
 which any loaded client had no job waiting in some cycle of the measured
 span fails, because its share would then say nothing about the scheduler.
 With rings of 24 entries, as in ``test_qr_weighted_issue_share``, a client
-that holds eight or more slots can run out of waiting jobs.
+with half of the weights or more can run out of waiting jobs.
 
 The three-client test writes ``WEIGHT`` 15 to client 1, which is never
 enabled, so a weight that is counted for a client without work shows up in
