@@ -151,16 +151,31 @@ module kc_qr_dma_wr
   kc_qr_rec_word_t rec_word0_q;
   kc_qr_rec_word1_t rec_word1_q;
   logic rec_grant;
+  logic rec_stage_free;
+  logic rec_room;
   logic rec_take;
+  logic [NumClients-1:0][RecCountW-1:0] rec_count_q;
+  logic [NumClients-1:0] rec_full;
 
-  assign rec_req_ready_o = !rec_valid_q || rec_grant;
+  // A client's record is refused while it has QrNumTags open. Its tag is freed when the record is
+  // taken and a subordinate may hold the response for any time, and nothing else bounds the count.
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      rec_full[c] = rec_count_q[c] == RecCountW'(QrNumTags);
+    end
+  end
+
+  // the valid term keeps ready known while the request fields are still unset
+  assign rec_room = !(rec_req_valid_i && rec_full[rec_req_i.client]);
+  assign rec_stage_free = !rec_valid_q || rec_grant;
+  assign rec_req_ready_o = rec_stage_free && rec_room;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
-    end else if (rec_req_ready_o) begin
-      rec_valid_q <= rec_req_valid_i;
+    end else if (rec_stage_free) begin
+      rec_valid_q <= rec_take;
     end
   end
 
@@ -320,8 +335,6 @@ module kc_qr_dma_wr
   end
 
   // record accounting
-  logic [NumClients-1:0][RecCountW-1:0] rec_count_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bready_q <= 1'b0;
@@ -466,6 +479,7 @@ module kc_qr_dma_wr
   `KC_COVER(w_ahead_of_aw_c, w_take && m_axi_awvalid_o && !aw_take)
   `KC_COVER(aw_and_w_c, aw_take && w_take)
   `KC_COVER(resp_queue_full_c, !resp_room)
+  `KC_COVER(record_limit_wait_c, rec_req_valid_i && rec_stage_free && !rec_room)
 `endif
 
 endmodule
