@@ -3,7 +3,7 @@ module tb_kc_qr_dma;
   import kc_qr_pkg::*;
 
   localparam int NumJobs = 400;
-  localparam int NumRecords = 300;
+  localparam int NumRecords = 400;
   localparam int NumDescReads = 120;
   localparam int Timeout = 400000;
   localparam int WriteWatchdog = 2000;
@@ -12,6 +12,8 @@ module tb_kc_qr_dma;
   localparam logic [AddrW-1:0] WindowSize = 32'h0080_0000;
   localparam int JobRegion = 'h1000;
   localparam int WindowMargin = 'h1000;
+  localparam int HoldRefusals = 64;
+  localparam int HoldTimeout = 5000;
 
   typedef logic [AddrW-LineShift-1:0] line_t;
 
@@ -880,6 +882,15 @@ module tb_kc_qr_dma;
   int record_open[NumClients];
   int record_run = 0;
 
+  // hold phases, in which the responses to one client's records are held back
+  int hold_client = -1;
+  int hold_at = 0;
+  int hold_cycles = 0;
+  int hold_refused = 0;
+  int holds_full = 0;
+  int holds_timed_out = 0;
+  int record_peak = 0;
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       rec_req_valid <= 1'b0;
@@ -906,21 +917,49 @@ module tb_kc_qr_dma;
         record_open[c]++;
         rec_req_valid <= 1'b0;
         records_sent++;
+        if (record_open[c] > record_peak) record_peak = record_open[c];
+        if (record_open[c] > QrNumTags) begin
+          fail($sformatf("client %0d has %0d records open, more than its %0d tags", c,
+                         record_open[c], QrNumTags));
+        end
       end
 
-      // records come in runs, so that they meet data writes and each other
-      if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
-      // a client has no more records open than it can hold job tags
-      if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords && record_run != 0) begin
-        automatic int c = $urandom_range(0, NumClients - 1);
-        if (record_open[c] < QrNumTags) begin
-          record_run--;
-          rec_req_valid <= 1'b1;
-          rec_req.client <= ClientW'(c);
-          rec_req.ring_idx <= RingIdxW'($urandom);
-          rec_req.word0 <= kc_qr_rec_word_t'($urandom);
-          rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
+      // a hold ends once the held client's next record has been refused at the limit for a while
+      if (hold_client < 0) begin
+        if (records_sent >= hold_at && records_sent + 3 * QrNumTags <= NumRecords) begin
+          hold_client  = $urandom_range(0, NumClients - 1);
+          hold_cycles  = 0;
+          hold_refused = 0;
         end
+      end else begin
+        hold_cycles++;
+        if (record_open[hold_client] == QrNumTags && rec_req_valid && !rec_req_ready &&
+            int'(rec_req.client) == hold_client) begin
+          hold_refused++;
+        end else begin
+          hold_refused = 0;
+        end
+        if (hold_refused == HoldRefusals || hold_cycles == HoldTimeout) begin
+          holds_full += hold_refused == HoldRefusals;
+          holds_timed_out += hold_cycles == HoldTimeout;
+          hold_client = -1;
+          hold_at = records_sent + $urandom_range(20, 80);
+        end
+      end
+
+      // records come in runs, so that they meet data writes and each other, and during a hold
+      // most of them go to the held client
+      if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
+      if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords &&
+          (record_run != 0 || hold_client >= 0)) begin
+        automatic int c = $urandom_range(0, NumClients - 1);
+        if (hold_client >= 0 && $urandom_range(0, 7) != 0) c = hold_client;
+        if (record_run != 0) record_run--;
+        rec_req_valid <= 1'b1;
+        rec_req.client <= ClientW'(c);
+        rec_req.ring_idx <= RingIdxW'($urandom);
+        rec_req.word0 <= kc_qr_rec_word_t'($urandom);
+        rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
       end
       if (rec_ack_valid) begin
         automatic int c = rec_ack.client;
@@ -1065,7 +1104,9 @@ module tb_kc_qr_dma;
         automatic int ready_ids[$];
         int q;
         for (int k = 0; k <= NumClients; k++) begin
-          if (b_queue[k].size() != 0) ready_ids.push_back(k);
+          if (b_queue[k].size() != 0 && !(hold_client >= 0 && k == hold_client + 1)) begin
+            ready_ids.push_back(k);
+          end
         end
         if (ready_ids.size() != 0) begin
           q = ready_ids[$urandom_range(0, ready_ids.size()-1)];
@@ -1152,6 +1193,8 @@ module tb_kc_qr_dma;
     records_sent = 0;
     record_acks = 0;
     record_run = 0;
+    hold_client = -1;
+    hold_at = $urandom_range(10, 60);
     aw_count = 0;
     w_count = 0;
     last_rlast = 1'b1;
@@ -1199,6 +1242,10 @@ module tb_kc_qr_dma;
     if (cycle >= Timeout) fail("time-out");
     if (credits != QrWbCredits) fail($sformatf("%0d write credits at the end", credits));
     if (data_writes.size() != 0) fail("data writes missing");
+    for (int c = 0; c < NumClients; c++) begin
+      if (record_writes[c].size() != 0) fail($sformatf("records of client %0d not written", c));
+      if (records[c].size() != 0) fail($sformatf("records of client %0d not answered", c));
+    end
     $display("jobs %0d, rows landed %0d, landing reads %0d, scans %0d, write ends %0d", jobs_ended,
              landed_seen, land_checks, scans_checked, wr_done_seen);
     $display("data writes %0d, records %0d, descriptor reads %0d, read bursts %0d, beats %0d",
@@ -1212,9 +1259,11 @@ module tb_kc_qr_dma;
     $display("scans with the smallest shift %0d", smallest_shifts);
     $display("writes in joined phases %0d, data taken ahead %0d, address taken ahead %0d",
              joined_writes, w_ahead, aw_ahead);
+    $display("record holds at the limit %0d, timed out %0d, most records open for one client %0d",
+             holds_full, holds_timed_out, record_peak);
     if (skid_loads == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
         queue_full == 0 || smallest_shifts == 0 || joined_writes == 0 || w_ahead == 0 ||
-        aw_ahead == 0) begin
+        aw_ahead == 0 || holds_full == 0) begin
       fail("a corner case was not reached");
     end
     if (errors != 0) begin
