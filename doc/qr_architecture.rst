@@ -271,7 +271,11 @@ handed to the sequencer as write credits. Each beat is written as a
 single-beat burst on ID 0, and its response is matched to the job through
 an in-order queue. A job's data writes are finished when the response of
 its last beat has returned. Records are written on ID 1 + c as in
-``kc_chol``.
+``kc_chol``. The DMA counts each client's records from the cycle it takes
+them to their responses and refuses a client's record while that count is
+32, the number of job tags, because the scheduler frees a job's tag as soon
+as its record is taken and the subordinate may hold the responses for any
+time. Records of other clients wait behind the refused record.
 
 The DMA issues every request as it comes and does not check it against the
 window. The ring range is checked when the client is enabled, and the

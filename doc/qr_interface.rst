@@ -382,9 +382,18 @@ issued only after every data write of that job has had its response.
 Records of one client are written in ring order. Write data outside the
 strobes is zero.
 
+At most 32 records of one client, as many as there are job tags, are
+outstanding at a time. A further record of that client waits until one of
+them has had its response, however long the subordinate holds the
+responses.
+
 Every AXI address range, reads and writes alike, lies inside the window of
-the client that owns the request, and the block checks every request before
-issuing it.
+the client that owns the request. The block checks each range once, before
+any request that uses it, as in ``kc_chol`` (Kaposvar-CHOL interface
+specification, section "Scheduling and AXI traffic"). The ring range is
+checked when ``ENABLE`` is set and the A, R and x ranges of a job when its
+descriptor is parsed, and requests are not checked again when they are
+issued.
 
 Errors
 ~~~~~~
