@@ -454,3 +454,49 @@ async def set_weight(env, client, weight):
     refused = await env.client_write(client, km.WEIGHT, weight, privileged=True)
     env.check(not refused, f"client {client}: WEIGHT {weight} refused")
 
+
+# a job counts as waiting for a slot this long after its doorbell, the time of its descriptor fetch
+FETCH_CYCLES = 400
+
+
+def waiting(probe, client, start, end):
+    """Jobs of a client that wait for a slot in [start, end): the fewest at the end of any cycle, and the
+    cycles with none.
+
+    A job counts from FETCH_CYCLES after its doorbell, long enough for its descriptor to be fetched, until
+    its bind.
+    """
+    changes = {}
+    tail = 0
+    for cycle, index, value in probe.tail_writes:
+        if index == client.index:
+            due = cycle + FETCH_CYCLES
+            changes[due] = changes.get(due, 0) + (value - tail) % client.ring.size
+            tail = value
+    for cycle in probe.starts[client.index].cycles:
+        changes[cycle] = changes.get(cycle, 0) - 1
+
+    level = 0
+    fewest = None
+    idle = 0
+    since = start
+    for cycle in sorted(changes):
+        if cycle >= end:
+            break
+        if cycle >= start:
+            fewest = level if fewest is None else min(fewest, level)
+            idle += (cycle - since) * (level <= 0)
+            since = cycle
+        level += changes[cycle]
+    fewest = level if fewest is None else min(fewest, level)
+    idle += (end - since) * (level <= 0)
+
+    # a job bound sooner than FETCH_CYCLES after its doorbell takes the count below zero
+    return max(fewest, 0), idle
+
+
+def check_loaded(env, probe, clients, start, end, label):
+    """A client that ran out of work to dispatch makes the share meaningless, so the run fails."""
+    for client in clients:
+        fewest, idle = waiting(probe, client, start, end)
+        env.check(idle == 0, f"{label}: client {client.index} had no job waiting for a slot in {idle} cycles")

@@ -5,7 +5,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now, value_of
-from kc_measure import CLIENT_MASK, SLOT_MASK, Feeder, Probe, bit, figure, qr_points, set_weight, steady_memory
+from kc_measure import (CLIENT_MASK, SLOT_MASK, Feeder, Probe, bit, check_loaded, figure, qr_points, set_weight,
+                        steady_memory, waiting)
 from kc_qr_env import STALL_BUDGET, QrClient, Task, conclude, random_problem, start_env
 
 ROWS, COLS = 32, 8
@@ -21,7 +22,8 @@ LATENCY_BOUND = 1.5
 WARM_UP = 4000
 
 WEIGHTS = (4, 2, 1, 1)
-SHARE_RING = 24
+# rings of 24 entries left the weight-4 client without a waiting job on some seeds
+SHARE_RING = 32
 WINDOW = 20000
 SHARE_BOUNDS = (0.95, 1.05)
 SHARE_SEED = int(os.environ.get("QR_SHARE_SEED", "1301"))
@@ -230,16 +232,17 @@ async def test_qr_weighted_issue_share(dut):
     env.check(issues.sum() > 0, "no issue in the window")
     figure(f"QR issue cycles in window, seed {SHARE_SEED}", f"{issues.sum()} of {WINDOW}")
 
-    # m x n charged by the jobs bound in the window, taking a client's binds to follow its ring order
-    charged = np.array([sum(m * n for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
+    # issues charged at dispatch to the jobs bound in the window, taking a client's binds to follow its ring order
+    charged = np.array([sum((m + 3) * (n + 1) for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
                             if window[0] <= cycle < window[1]) for c, source in enumerate(sources)])
     charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     low, high = SHARE_BOUNDS
     for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
         figure(f"QR client {c} weight {weight} issue share",
                f"{count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
-               f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, ring never below "
-               f"{feeder.lowest_level(c, *window)} entries, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
+               f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, never fewer than "
+               f"{waiting(probe, clients[c], *window)[0]} jobs waiting, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
         env.check(low <= ratio <= high,
                   f"client {c} weight {weight}: {count} of {issues.sum()} issues, ratio {ratio:.3f}")
+    check_loaded(env, probe, clients, *window, "fairness")
     conclude(env, "fairness")
