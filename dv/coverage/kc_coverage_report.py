@@ -11,7 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 
-# cover points of the top-level test plan
+# cover points of the top-level test plans
 PLANNED = (
     [f"order_{n}" for n in range(1, 17)]
     + [f"status_{s}" for s in ("DONE", "NOT_PD", "WINDOW_ERR", "BAD_DESC")]
@@ -20,11 +20,22 @@ PLANNED = (
     + [f"arlen_{n}" for n in range(8)]
     + ["reads_outstanding_16", "writes_outstanding_32", "r_interleaved"]
 )
+QR_PLANNED = (
+    [f"status_{s}" for s in ("DONE", "RANK_DEF", "READ_ERR", "WRITE_ERR", "WINDOW_ERR", "BAD_DESC")]
+    + [f"fail_col_{c}" for c in range(8)]
+    + ["phase_0", "phase_1", "sat"]
+    + [f"arlen_{n}" for n in range(8)]
+    + ["reads_outstanding_16", "writes_outstanding_32", "r_interleaved"]
+)
 
-# cover properties of the RTL named in the test plan, printed with their counts
-NAMED_RTL = ["sched_slot_reuse_next_cycle_c"]
+# per block: file list, planned cover points, and the RTL cover properties printed with their counts
+BLOCKS = {
+    "chol": ("kc_chol.f", PLANNED, ["sched_slot_reuse_next_cycle_c"]),
+    "qr": ("kc_qr.f", QR_PLANNED, ["slot_reuse_next_cycle_c", "seq_rebind_next_c"]),
+}
 
 COVER_LINE = re.compile(r"cover points hit: (.*)$")
+COVER_LABEL = re.compile(r"`KC_COVER\(\s*(\w+)\s*,")
 
 # verilator types some if and case arms as lines, so arms are told apart by their comment
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -52,6 +63,17 @@ def expand(ranges):
     return lines
 
 
+def block_files(name):
+    """Source files of rtl/ in the file list of a block."""
+    listed = (RTL / BLOCKS[name][0]).read_text().split()
+    return [entry for entry in listed if entry.endswith(".sv")]
+
+
+def cover_labels(files):
+    """Cover property labels of each source file."""
+    return {name: COVER_LABEL.findall((RTL / name).read_text()) for name in files}
+
+
 def read_records(path, kinds):
     """The fields and count of every point of rtl/*.sv whose type is one of kinds."""
     for text in Path(path).read_text().splitlines():
@@ -72,11 +94,12 @@ def read_points(path):
     return [Point(fields, count) for fields, count in read_records(path, ("line", "branch"))]
 
 
-def read_rtl_covers(path):
-    """Hits of each cover property, summed over its instances."""
+def read_rtl_covers(path, sources):
+    """Hits of each cover property of the source files, summed over its instances."""
     counts = defaultdict(int)
     for fields, count in read_records(path, ("user",)):
-        counts[fields["o"]] += count
+        if fields["f"] in sources:
+            counts[fields["o"]] += count
     return counts
 
 
@@ -145,12 +168,14 @@ def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
-def measure(points, skip, single):
-    """Per file: line and branch counts after the exclusions, and the missed places."""
+def measure(points, skip, single, sources):
+    """Per file of sources: line and branch counts after the exclusions, and the missed places."""
     line_count = defaultdict(dict)
     branches = defaultdict(dict)
     excluded_hit = defaultdict(int)
     for point in points:
+        if point.file not in sources:
+            continue
         if is_excluded(point, skip):
             # a single excluded line is claimed to be unreachable
             if point.count and point.lines <= single[point.file]:
@@ -162,7 +187,7 @@ def measure(points, skip, single):
         if point.comment in ARMS:
             arms = branches[point.file]
             arms[point.key()] = arms.get(point.key(), 0) + point.count
-    files = sorted(set(line_count) | {p.name for p in RTL.glob("*.sv")})
+    files = sorted(sources)
     table = []
     missed = []
     for name in files:
@@ -227,6 +252,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("runs", nargs="*", help="run folders with sim.log and results.xml")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="chol", help="block whose files are measured")
     parser.add_argument("--exclusions", default=str(Path(__file__).with_name("exclusions.txt")))
     parser.add_argument("--unreachable", default=str(Path(__file__).with_name("unreachable.txt")))
     parser.add_argument("--minimum", type=float, default=90.0)
@@ -235,8 +261,11 @@ def main():
 
     entries = read_exclusions(args.exclusions)
     skip, single, unused = excluded_lines(entries, args.exclusions)
-    table, missed, excluded_hit = measure(read_points(args.data), skip, single)
+    sources = block_files(args.block)
+    _, planned, named = BLOCKS[args.block]
+    table, missed, excluded_hit = measure(read_points(args.data), skip, single, set(sources))
     failures = list(unused)
+    print(f"coverage of {args.block}")
 
     # test results
     for module, passed, failed, names in read_results(args.runs):
@@ -268,12 +297,24 @@ def main():
         print(f"{len(missed)} missed lines and branch arms listed in {args.missed}")
 
     # rtl cover properties, every one hit unless it is listed as unreachable
-    rtl_counts = read_rtl_covers(args.data)
-    unreachable = read_unreachable(args.unreachable)
+    rtl_counts = read_rtl_covers(args.data, set(sources))
+    labels = cover_labels(sources)
+    own = {label for names in labels.values() for label in names}
+    every = own | {label for names in cover_labels(p.name for p in RTL.glob("*.sv")).values() for label in names}
+    unreachable = {}
+    for name, reason in read_unreachable(args.unreachable).items():
+        if name not in every:
+            failures.append(f"unreachable cover property {name} is in no file of rtl/")
+        elif name in own:
+            unreachable[name] = reason
     if not rtl_counts:
         failures.append("no cover properties in the coverage data, the model needs --coverage-user")
+    for source, names in labels.items():
+        for name in names:
+            if name not in rtl_counts:
+                failures.append(f"cover property {name} of {source} is not in the coverage data")
     print("cover properties of the RTL:")
-    for name in NAMED_RTL:
+    for name in named:
         print(f"  {name:<40}{rtl_counts.get(name, 0):>8}")
         if name not in rtl_counts:
             failures.append(f"cover property {name} is not in the coverage data")
@@ -284,8 +325,8 @@ def main():
         failures.append(f"cover property {name} never hit")
     for name in sorted(unreachable):
         if name not in rtl_counts:
-            failures.append(f"unreachable cover property {name} is not in the coverage data")
-        elif rtl_counts[name]:
+            continue
+        if rtl_counts[name]:
             failures.append(f"cover property {name} is listed as unreachable but was hit {rtl_counts[name]} times")
         else:
             print(f"  unreachable {name}: {unreachable[name]}")
@@ -293,16 +334,16 @@ def main():
     # env cover points
     counts = read_cover_points(args.runs)
     print("cover points of the test plan:")
-    for name in PLANNED:
+    for name in planned:
         print(f"  {name:<24}{counts.get(name, 0):>8}")
         if not counts.get(name):
             failures.append(f"cover point {name} never hit")
-    extra = sorted(set(counts) - set(PLANNED))
+    extra = sorted(set(counts) - set(planned))
     if extra:
         print("other cover points: " + ", ".join(f"{name}={counts[name]}" for name in extra))
 
     for failure in failures:
-        print(f"coverage: {failure}")
+        print(f"coverage of {args.block}: {failure}")
     return 1 if failures else 0
 
 

@@ -220,6 +220,7 @@ class QrClient(Client):
                 f"expected {qm.describe_record(qm.decode_record(record))}"
             )
         env.cover(f"status_{qm.STATUS_NAMES.get(job.status)}")
+        env.cover(f"phase_{qm.decode_record(seen)['phase']}")
         problem = job.problem
         if problem is None:
             return

@@ -1,0 +1,8 @@
+`verilator_config
+
+// cocotb reaches the wrapper signals
+public_flat_rw -module "kc_qr_tb" -var "*"
+
+// the traffic tests watch the scheduler's binds and the sequencer's job ends
+public_flat_rw -module "kc_qr_sched" -var "bind_*"
+public_flat_rw -module "kc_qr_seq" -var "job_end_*"
