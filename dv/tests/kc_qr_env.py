@@ -24,10 +24,13 @@ class Task:
 
     changes overrides descriptor fields after placement, for bad descriptors.
     The rows go to address when it is given, else to the client's arena.
+    later holds the rows from the seventeenth on as software rewrites them
+    when their second read is issued, so the scan sees a and b and the
+    rotation sees later.
     """
 
     def __init__(self, a, b, opcode=0, tag=0, changes=None, junk=None, address=None, read_error=False,
-                 write_error=False):
+                 write_error=False, later=None):
         self.a = np.asarray(a, dtype=np.int64)
         self.b = np.asarray(b, dtype=np.int64)
         self.opcode = opcode
@@ -37,6 +40,7 @@ class Task:
         self.address = address
         self.read_error = read_error
         self.write_error = write_error
+        self.later = later
 
     @property
     def rows(self):
@@ -56,6 +60,8 @@ class QrEnv(Env):
         self.row_reads = Counter()
         self.read_ids = {DESC_READ: set(), DATA_READ: set()}
         self.latencies = []
+        self.rewrites = {}
+        self.free_records = {}
 
     def ring_of(self, address):
         return next((c for c, (start, end) in self.record_ranges.items() if start <= address < end), None)
@@ -68,7 +74,12 @@ class QrEnv(Env):
             if len(self.read_ids[DATA_READ]) == km.NUM_CLIENTS * 4:
                 self.error(f"read 0x{address:08x}: row reads have used all 16 ids")
             for beat in range(length + 1):
-                self.row_reads[address + BEAT * beat] += 1
+                row = address + BEAT * beat
+                self.row_reads[row] += 1
+
+                # the read data leaves memory after the address, so the new row is what this read returns
+                if self.row_reads[row] == 2 and row in self.rewrites:
+                    self.write_memory(row, self.rewrites.pop(row))
 
     def check_read_ids(self):
         """Some id that carried descriptor fetches never carried a row read."""
@@ -76,6 +87,12 @@ class QrEnv(Env):
         self.check(reserved, f"descriptor ids {sorted(self.read_ids[DESC_READ])} all carried row reads too")
 
     def on_write_address(self, awid, address):
+        # free outputs are taken as written once the record is issued
+        job = self.free_records.pop(address, None) if client_of_id(awid) is not None else None
+        for beat, strobe in job.beats.items() if job else ():
+            for byte in range(BEAT):
+                if strobe >> byte & 1:
+                    self.expected[beat - MEM_BASE + byte] = self.memory.data[beat - MEM_BASE + byte]
         super().on_write_address(awid, address)
         if client_of_id(awid) is None:
             self.beat_writes[address] += 1
@@ -179,6 +196,10 @@ class QrClient(Client):
         parsed = qm.Descriptor.from_bytes(env.memory.read(address, km.RING_ENTRY_BYTES))
         job = qm.run_job(parsed, env.memory.read, self.win_base, self.win_limit, self.epsilon, read_error, write_error)
         job.block = getattr(desc, "block", None)
+        job.free = False
+        if isinstance(item, Task) and item.later is not None:
+            job = self.rewrite_later(item, parsed, job)
+            env.free_records[address] = job
         env.expect_bytes(job.writes)
         env.beat_strobes.update(job.beats)
         for beat in job.beats:
@@ -209,11 +230,54 @@ class QrClient(Client):
         self.tail = self.ring.fetch
         return job
 
+    def rewrite_later(self, task, desc, job):
+        """Rows that change between the scan and the rotation, with results that are free but for the status."""
+        env = self.env
+        later_a, later_b = (np.asarray(part, dtype=np.int64) for part in task.later)
+        rows = qm.pack_rows(later_a, later_b)
+        first = qm.ROWS_READ_ONCE
+        for i in range(later_a.shape[0]):
+            env.rewrites[desc.a_addr + BEAT * (first + i)] = rows[BEAT * i : BEAT * (i + 1)]
+        a = np.vstack([task.a[:first], later_a])
+        b = np.concatenate([task.b[:first], later_b])
+        problem = changed_problem(task.a, task.b, a, b, desc.opcode, self.epsilon)
+        job.problem = problem
+        job.status = problem.status
+        job.free = True
+        job.writes = {}
+        job.beats = {desc.r_addr + BEAT * j: (1 << BEAT) - 1 for j in range(desc.cols)}
+        if problem.solved:
+            job.beats[desc.x_addr] = (1 << (2 * desc.cols)) - 1
+        return job
+
+    def check_free(self, address, job, seen, label):
+        """Record fields that are not free, and how far the free R and z lie from the formulas."""
+        env = self.env
+        got = qm.decode_record(seen)
+        want = qm.decode_record(job.record_bytes(got["phase"]))
+        fixed = ("status", "fail_col", "user_tag")
+        if any(got[name] != want[name] for name in fixed) or any(got["raw"][2:]):
+            env.error(f"{label}: record {qm.describe_record(got)}, expected {qm.describe_record(want)} "
+                      f"in {', '.join(fixed)} and zero words 2 to 7")
+        env.expected[address - MEM_BASE : address - MEM_BASE + BEAT] = seen
+        outputs = [qm.unpack_rows(env.memory.read(job.desc.r_addr + BEAT * j, BEAT), 1, 16)[0][0]
+                   for j in range(job.desc.cols)]
+        differ = sum(int(got_value) != want_value for row, want_row in zip(outputs, job.problem.r_out)
+                     for got_value, want_value in zip(row, want_row))
+        env.log.info(f"{label}: free R and z differ from the formulas in {differ} elements, "
+                     f"record {qm.describe_record(got)}, formulas give {qm.describe_record(want)}")
+
     def check_retired(self, index, address, record, job, seen):
         env = self.env
         label = f"client {self.index} entry {index} tag 0x{job.desc.user_tag:04x} {job.desc.rows}x{job.desc.cols}"
         for entry in job.forbidden:
             env.forbidden.remove(entry)
+        if job.free:
+            env.cover(f"status_{qm.STATUS_NAMES.get(job.status)}")
+            env.check_row_reads(job, label)
+            env.check_beat_writes(job, label)
+            self.check_free(address, job, seen, label)
+            return
         if seen != record:
             env.error(
                 f"{label}: record {qm.describe_record(qm.decode_record(seen))}, "
@@ -234,6 +298,25 @@ class QrClient(Client):
         check_outputs(env, job, label)
         if self.watch is not None:
             self.watch(job, seen)
+
+
+def changed_problem(scan_a, scan_b, a, b, opcode, epsilon):
+    """The specification's formulas with the shift taken from the rows as scanned and the rows as rotated."""
+    m, n = a.shape
+    problem = qm.Problem(m, n, opcode, epsilon)
+    problem.shift = qm.problem_shift(np.asarray(scan_a, dtype=np.int64), np.asarray(scan_b, dtype=np.int64))
+    for i in range(m):
+        v = [int(a[i][k]) << problem.shift for k in range(n)] + [0] * (qm.MAX_COLS - n) + [int(b[i]) << problem.shift]
+        problem.apply_row(v)
+    problem.rn = problem.residual_norm()
+    failed = problem.find_rank()
+    if failed is not None:
+        problem.status = qm.RANK_DEF
+        problem.fail_col = failed
+    problem.output_r()
+    if problem.solved:
+        problem.solve()
+    return problem
 
 
 def check_outputs(env, job, label):

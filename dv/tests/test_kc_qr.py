@@ -331,3 +331,84 @@ async def test_qr_reset_in_traffic(dut):
     await run_together(env, batches)
     env.check(all(len(c.results) == 10 for c in clients), "records missing after reset")
     conclude(env, "after reset")
+
+
+def chained_solve(top, step, sign):
+    """Upper triangular A, so R is A itself, whose unit diagonal and negative superdiagonal saturate x from x_5 down.
+
+    Row 0 then sums five saturated terms near the largest column norm, which clips T_0 to the side opposite sign.
+    """
+    n = qm.MAX_COLS
+    a = np.zeros((n, n), dtype=np.int64)
+    a[0, :] = top
+    for k in range(1, n):
+        a[k, k] = 1
+        if k >= 2:
+            a[k - 1, k] = -step
+    b = np.zeros(n, dtype=np.int64)
+    b[n - 1] = sign * top
+    return a, b
+
+
+def first_sum(problem):
+    """T_0 of the back substitution before its clip."""
+    x = problem.x_internal
+    return (problem.r[0][8] << problem.fx) - sum(problem.r[0][k] * x[k] for k in range(1, problem.n))
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_qr_back_substitution_clip(dut):
+    env, _, (client,) = await setup(dut, 181)
+    tasks = []
+    cases = ((32000, 1024, 1), (32000, 2048, -1), (31000, 4096, 1), (32767, 1024, -1))
+    for index, (top, step, sign) in enumerate(cases):
+        a, b = chained_solve(top, step, sign)
+        tasks += [Task(a, b, opcode, 0x7100 + 2 * index + opcode) for opcode in (0, 1)]
+    await run_batch(env, client, tasks, STALL_BUDGET)
+
+    # stimulus sanity: the first three solves clip T_0, the last keeps it in range
+    for job, record in records(client):
+        if job.desc.opcode != 1:
+            continue
+        clipped = abs(first_sum(job.problem)) >= 2**75
+        env.check(clipped == (job.desc.user_tag < 0x7106), f"T_0 clip of tag 0x{job.desc.user_tag:04x}: {clipped}")
+        env.check(record["sat"] and job.problem.sat, f"back substitution clip: {qm.describe_record(record)}")
+    env.check(len(client.results) == len(tasks), "back substitution clip: records missing")
+    conclude(env, "back substitution clip")
+
+
+def changed_rows(rng, shift_row, columns, zero_rows):
+    """A 64 x 8 problem scanned with small rows and rotated with full-scale rows from the seventeenth on.
+
+    shift_row is the largest element of the scan, which sets the shift. Rows 0 to 15 use the first
+    columns only, so the later rows load the other R rows. Every zero_rows-th later row has A zero.
+    """
+    m, n = qm.MAX_ROWS, qm.MAX_COLS
+    first = qm.ROWS_READ_ONCE
+    a = np.zeros((m, n), dtype=np.int64)
+    b = np.zeros(m, dtype=np.int64)
+    a[:first, :columns] = rng.integers(-3, 4, (first, columns))
+    b[:first] = rng.integers(-3, 4, first)
+    a[0, 0] = shift_row
+    later_a = rng.choice([-32768, 32767], (m - first, n)) * rng.integers(1, 3, (m - first, n)) // 2
+    later_a[:, 0] = np.minimum(np.abs(later_a[:, 0]), 32767)
+    later_b = rng.choice([-32768, 32767], m - first)
+    later_a[::zero_rows] = 0
+    return a, b, (later_a, later_b)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_qr_rows_change_in_flight(dut):
+    env, rng, (client,) = await setup(dut, 191)
+
+    # a shift of 11 keeps every input within 28 bits, a shift of 25 does not
+    tasks = []
+    for index, (shift_row, columns, zero_rows) in enumerate(((23170, 4, 6), (1, 1, 3), (23170, 2, 2), (1, 3, 5))):
+        a, b, later = changed_rows(rng, shift_row, columns, zero_rows)
+        for opcode in (0, 1):
+            tasks.append(Task(a, b, opcode, 0x7200 + 2 * index + opcode, later=later))
+            tasks.append(Task(*random_problem(rng, 40, 8), opcode, 0x7280 + 2 * index + opcode))
+    await run_batch(env, client, tasks, STALL_BUDGET)
+    env.check(not env.rewrites, f"rows changed: {len(env.rewrites)} rows never read a second time")
+    env.check(len(client.results) == len(tasks), "rows changed: records missing")
+    conclude(env, "rows changed")

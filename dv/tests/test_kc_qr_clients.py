@@ -1,6 +1,8 @@
+import random
+
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_qr_model as qm
@@ -415,3 +417,112 @@ async def test_qr_random_mix(dut):
     env.log.info(f"random mix: statuses {[qm.STATUS_NAMES[s] for s in statuses]}")
     env.check(all(len(c.results) == 40 for c in clients), "random mix: records missing")
     conclude(env, "random mix")
+
+
+def held(hold, seed, busy=0.3):
+    """Random backpressure, and a stall for as long as hold["on"] is set."""
+    rng = random.Random(seed)
+    while True:
+        yield hold["on"] or rng.random() < busy
+
+
+async def stall_after(env, rule, hold, cycles):
+    """Hold the channel from the first hit of rule for the given cycles."""
+    while not rule["hits"]:
+        await RisingEdge(env.dut.clk)
+    hold["on"] = True
+    await ClockCycles(env.dut.clk, cycles)
+    hold["on"] = False
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def test_qr_read_error_timing(dut):
+    env, rng, clients = await setup(dut, 1901, 4, 24)
+    victim = clients[0]
+    expected = {}
+    rules = []
+
+    def failing(tag, m, n, row, skip, whole=False, response=SLVERR):
+        a, b = random_problem(rng, m, n)
+        task = Task(a, b, int(rng.integers(0, 2)), tag, read_error=True)
+        base = victim.pin(task)
+        rules.append(env.memory.fail_reads(base + BEAT * row, base + BEAT * (row + 1), response, whole, 1, skip))
+        expected[tag] = qm.READ_ERR
+        return task, base
+
+    # the first burst fails while AR is stalled, so the next burst of the job waits behind the address register
+    hold = {"on": False}
+    env.memory.ar.set_pause_generator(held(hold, 1901 * 16 + 3))
+    for index in range(4):
+        task, _ = failing(0x1900 + index, 64, 8, index, 0, whole=index % 2 == 0)
+        stall = cocotb.start_soon(stall_after(env, rules[-1], hold, 250 + 40 * index))
+        await run_batch(env, victim, [task], STALL_BUDGET)
+        await stall
+
+    # the rest of a failed job's rows come back long after its error
+    for index in range(4):
+        task, base = failing(0x1910 + index, 64, 8, 2 * index, 0)
+        env.memory.delay_reads(base + BEAT * 8, base + BEAT * 64, 600 + 400 * index)
+        await run_batch(env, victim, [task], STALL_BUDGET)
+    env.memory.clear_rules()
+    victim.next_free = victim.arena_start
+
+    # a job alone fails in the second read of a late row while its earlier rows rotate
+    for index in range(6):
+        task, _ = failing(0x1918 + index, 64, 8, int(rng.integers(24, 64)), 1, whole=index % 2 == 1)
+        await run_batch(env, victim, [task], STALL_BUDGET)
+    victim.next_free = victim.arena_start
+
+    # errors in the second read of rows that rotate while three other clients keep the slots busy
+    tasks = []
+    for index in range(12):
+        tasks.append(failing(0x1920 + index, 64, 8, int(rng.integers(17, 64)), 1)[0])
+        tasks += good_tasks(rng, 1, 0x1940 + index, rows=(17, 49))
+        victim.pin(tasks[-1])
+    others = [(client, good_tasks(rng, 16, 0x1A00 + 0x100 * client.index, rows=(9, 65))) for client in clients[1:]]
+    await run_together(env, [(victim, tasks)] + others)
+    env.memory.clear_rules()
+    victim.next_free = victim.arena_start
+
+    # one-row jobs of every client whose only read fails, among one-row jobs that end at the same rate
+    batches = []
+    for client in clients:
+        tasks = []
+        for index in range(20):
+            a, b = random_problem(rng, 1, int(rng.integers(1, 9)))
+            task = Task(a, b, int(rng.integers(0, 2)), 0x2000 + 0x100 * client.index + index)
+            base = client.pin(task)
+            if index % 3 == 1:
+                task.read_error = True
+                rules.append(env.memory.fail_reads(base, base + BEAT, DECERR))
+                expected[task.tag] = qm.READ_ERR
+            tasks.append(task)
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    env.memory.clear_rules()
+
+    # every client's long problems fail mid-rotation while the slots are all busy
+    batches = []
+    for client in clients:
+        client.next_free = client.arena_start
+        tasks = []
+        for index in range(12):
+            a, b = random_problem(rng, 64, 8)
+            task = Task(a, b, int(rng.integers(0, 2)), 0x2400 + 0x100 * client.index + index)
+            base = client.pin(task)
+            if index % 2 == 0:
+                task.read_error = True
+                row = int(rng.integers(17, 64))
+                rules.append(env.memory.fail_reads(base + BEAT * row, base + BEAT * (row + 1), SLVERR, index % 4 == 0,
+                                                   1, 1))
+                expected[task.tag] = qm.READ_ERR
+            tasks.append(task)
+        batches.append((client, tasks))
+    await run_together(env, batches)
+    env.memory.clear_rules()
+
+    check_statuses(env, clients, expected, "read error timing")
+    missed = [hex(rule["start"]) for rule in rules if not rule["hits"]]
+    env.check(not missed, f"read error timing: rows {missed} were never read as often as planned")
+    env.check(all(len(c.results) == 48 for c in clients[1:]), "read error timing: other clients' records missing")
+    conclude(env, "read error timing")

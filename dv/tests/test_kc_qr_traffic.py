@@ -4,16 +4,17 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import kc_model as km
 import kc_qr_model as qm
 from kc_env import BEAT, cycle_now, value_of
-from kc_measure import burst_pauses, figure
+from kc_measure import burst_pauses, figure, steady_memory
 from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, run_batch, run_together, setup, window_of
 from test_kc_clients import check_records_once, covered, spans
-from test_kc_qr_clients import SLVERR, DECERR, check_statuses, good_tasks, halt_and_resume
+from test_kc_qr_clients import SLVERR, DECERR, check_statuses, good_tasks, halt_and_resume, held
 
 DRAIN_LIMIT = 16384
 JOBS = 130
 SPANS = 3
 SLOT_BITS = 4
 HALT_BITS = 0x34
+TAGS_PER_CLIENT = 24
 
 # kc_qr_bind_t from its top bit down
 BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
@@ -507,3 +508,140 @@ async def test_qr_traffic_slot_reuse(dut):
     figure("QR m < n problem bound the cycle after a wider job of another client", len(short_after_long),
            unit="binds")
     await finish(env, probe, clients, "slot reuse")
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_traffic_write_stall(dut):
+    env, rng, clients, probe = await traffic(dut, 1701, 4, ring_size=32)
+    memory = env.memory
+    holds = {name: {"on": False} for name in ("aw", "w", "b")}
+    for index, name in enumerate(holds):
+        getattr(memory, name).set_pause_generator(held(holds[name], 1701 * 16 + index))
+
+    # finished jobs fill the beat buffer while AW and W stall
+    runs = [cocotb.start_soon(run_batch(env, client, good_tasks(rng, 10, 0x1700 + 0x100 * client.index, rows=(1, 13)),
+                                        STALL_BUDGET)) for client in clients]
+    holds["aw"]["on"] = holds["w"]["on"] = True
+    await ClockCycles(dut.clk, 3000)
+    holds["aw"]["on"] = holds["w"]["on"] = False
+    for run in runs:
+        await run
+
+    # AW stalls in bursts while responses flow, so several clients' record heads complete before a record can go
+    batches = [(client, good_tasks(rng, 12, 0x1740 + 0x100 * client.index, rows=(1, 9))) for client in clients]
+    runs = [cocotb.start_soon(run_batch(env, client, tasks, STALL_BUDGET)) for client, tasks in batches]
+    while not all(run.done() for run in runs):
+        holds["aw"]["on"] = True
+        await ClockCycles(dut.clk, 150)
+        holds["aw"]["on"] = False
+        await ClockCycles(dut.clk, 150)
+    for run in runs:
+        await run
+
+    # responses held back, so the record heads of every client complete together when they resume
+    batches = [(client, good_tasks(rng, 6, 0x1780 + 0x100 * client.index, rows=(1, 9))) for client in clients]
+    holds["b"]["on"] = True
+    runs = [cocotb.start_soon(run_batch(env, client, tasks, STALL_BUDGET)) for client, tasks in batches]
+    await ClockCycles(dut.clk, 2000)
+    holds["b"]["on"] = False
+    for run in runs:
+        await run
+
+    env.check(all(len(c.results) == 28 for c in clients), "write stall: records missing")
+    await finish(env, probe, clients, "write stall")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_traffic_tag_limit(dut):
+    env, rng, clients, probe = await traffic(dut, 1751, 4, ring_size=32)
+
+    # late responses keep the tags of client 0 after its single-beat jobs end
+    memory = env.memory
+    memory.b_jitter = 1500
+    start = cycle_now()
+    issued = []
+
+    async def record_issues():
+        presented = None
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.m_axi_awvalid) == 1 and value_of(dut.m_axi_awid) == 1:
+                address = value_of(dut.m_axi_awaddr)
+                if address != presented:
+                    issued.append(cycle_now())
+                presented = address if value_of(dut.m_axi_awready) != 1 else None
+            else:
+                presented = None
+
+    watch = cocotb.start_soon(record_issues())
+    tasks = [problem_of(rng, 0x17C0 + i, int(rng.integers(1, 5)), 1, opcode=0) for i in range(30)]
+    await run_batch(env, clients[0], tasks, STALL_BUDGET)
+    watch.cancel()
+    memory.b_jitter = 0
+
+    # a job holds its tag from its dispatch, which comes before its bind, until its record is first presented,
+    # so this count can only fall short of the tags held
+    binds = sorted(job["cycle"] for job in probe.of_client(0) if job["cycle"] >= start)
+    held = [(sum(1 for bind in binds if bind <= cycle) - sum(1 for issue in issued if issue <= cycle), cycle)
+            for cycle in binds]
+    most, when = max(held, default=(0, 0))
+    env.log.info(f"tag limit: client 0 held at least {most} tags at cycle {when}, binds "
+                 f"{[bind for bind in binds if when - 200 <= bind <= when]} and records presented "
+                 f"{[issue for issue in issued if when - 200 <= issue <= when + 20]} near it")
+    env.check(most <= TAGS_PER_CLIENT, f"tag limit: client 0 held {most} tags, at most {TAGS_PER_CLIENT} allowed")
+    env.check(len(clients[0].results) == 30, "tag limit: records missing")
+    await finish(env, probe, clients, "tag limit")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_traffic_disable_at_dispatch(dut):
+    env, rng, clients, probe = await traffic(dut, 1801, 2)
+    steady_memory(env)
+    client = clients[0]
+
+    async def trial(tag, offset):
+        """A job posted alone and the client disabled offset cycles after its doorbell, then enabled again."""
+        client.post(problem_of(rng, tag, 2, 2))
+        await client.ring_doorbell()
+        rung = cycle_now()
+        if offset is None:
+            await client.collect(STALL_BUDGET)
+        else:
+            await ClockCycles(dut.clk, offset)
+            await client.disable()
+            await client.enable()
+            await client.collect(STALL_BUDGET)
+        bound = [job["cycle"] for job in probe.of_client(0) if job["cycle"] >= rung]
+        return bound[0] - rung if bound else None
+
+    # the doorbell to bind latency of an idle block, then the disable swept across it
+    latency = await trial(0x1800, None)
+    env.check(latency is not None, "disable at dispatch: the first job was never bound")
+    latency = latency or 120
+    before = after = 0
+    for step, offset in enumerate(range(latency - 16, latency + 3)):
+        bound = await trial(0x1801 + step, offset)
+        if bound is not None and bound <= offset + 2:
+            before += 1
+        else:
+            after += 1
+    env.log.info(f"disable at dispatch: bind {latency} cycles after the doorbell, "
+                 f"{before} jobs bound before the disable and {after} after the enable")
+    env.check(before and after, "disable at dispatch: the sweep did not cross the dispatch")
+
+    # the same client disabled and enabled again at random times while its small jobs dispatch back to back
+    run = cocotb.start_soon(run_batch(env, client, [problem_of(rng, 0x1840 + i, int(rng.integers(1, 4)),
+                                                               int(rng.integers(1, 4))) for i in range(80)],
+                                      STALL_BUDGET))
+    disables = 0
+    while not run.done():
+        await ClockCycles(dut.clk, int(rng.integers(20, 200)))
+        if run.done():
+            break
+        await client.disable()
+        await client.enable()
+        disables += 1
+    await run
+    env.log.info(f"disable at dispatch: {disables} disables while jobs dispatched")
+    env.check(disables >= 10, f"disable at dispatch: only {disables} disables before the batch ended")
+    await finish(env, probe, clients, "disable at dispatch")
