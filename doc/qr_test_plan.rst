@@ -43,19 +43,22 @@ Top-level suites
        ``test_qr_sizes``, ``test_qr_special_inputs``,
        ``test_qr_rank_deficiency``, ``test_qr_saturation``,
        ``test_qr01_small_elements``, ``test_qr05_column_near_limit``,
-       ``test_qr_reset_in_traffic``
+       ``test_qr_reset_in_traffic``, ``test_qr_back_substitution_clip``,
+       ``test_qr_rows_change_in_flight``
    * - ``test-qr-clients``
      - ``test_kc_qr_clients.py``
      - ``test_qr02_idle_client``, ``test_qr03_slot_rebind``,
        ``test_qr04_full_load_zero_rows``, ``test_qr_read_errors``,
        ``test_qr_write_errors``, ``test_qr_bad_descriptors``,
        ``test_qr_disable_and_drain``, ``test_qr_halts``,
-       ``test_qr_random_mix``
+       ``test_qr_random_mix``, ``test_qr_read_error_timing``
    * - ``test-qr-traffic``
      - ``test_kc_qr_traffic.py``
      - ``test_qr_traffic_mixed``, ``test_qr_traffic_weight_change``,
        ``test_qr_traffic_disable_drain``, ``test_qr_traffic_read_error``,
-       ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``
+       ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``,
+       ``test_qr_traffic_write_stall``, ``test_qr_traffic_tag_limit``,
+       ``test_qr_traffic_disable_at_dispatch``
 
 Unit testbenches
 ----------------
@@ -139,6 +142,25 @@ Corner cases
      - ``test_qr_reset_in_traffic``
    * - Saturation of x
      - ``test_qr_saturation``
+   * - T clipped in back substitution at both ends, from an upper triangular
+       A whose unit diagonal saturates x_1 to x_5
+     - ``test_qr_back_substitution_clip``
+   * - Rows from the seventeenth on rewritten between their scan and their
+       second read, with shifts of 11 and 22, so that R, v, the rotation
+       inputs, the residual sum and the residual norm all clip
+     - ``test_qr_rows_change_in_flight``
+   * - A read error while AR stalls, while the rest of the job's rows come
+       back late, in the second read of a job alone, and among one-row jobs
+       of every client
+     - ``test_qr_read_error_timing``
+   * - AW and W stalled until the write beat buffer is full, AW stalled in
+       bursts, and write responses held back for every client
+     - ``test_qr_traffic_write_stall``
+   * - One client at its limit of 24 tags
+     - ``test_qr_traffic_tag_limit``
+   * - A disable swept over the dispatch of a job, and disables while jobs
+       dispatch back to back
+     - ``test_qr_traffic_disable_at_dispatch``
 
 Invariants
 ----------
@@ -166,3 +188,93 @@ Invariants
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
+   * - A client holds at most 24 tags, each from its dispatch until its
+       record is issued on AW
+     - ``test_qr_traffic_tag_limit``, which counts binds against records
+       presented on AW and so can only undercount
+
+Changed rows
+------------
+
+The specification leaves R, z, x, the residual norm, the exponents and
+``SAT`` free when rows change while their problem runs, so
+``test_qr_rows_change_in_flight`` checks the status, ``FAIL_COL``, the user
+tag and the zero words of each record, exactly one write of every output beat
+with its strobes, and the rest of memory. The new rows are written when the
+second read of the row is issued, so the scan sees the old rows and the
+rotation the new ones. The environment also applies the specification's
+formulas to the rows as each read returned them and logs how many returned
+elements of R and z differ. With a shift of 11 every input fits in 28 bits
+and none differ. With a shift of 22 the inputs do not fit, and about 30
+elements differ.
+
+Coverage
+--------
+
+``make coverage`` also builds the QR testbench in Verilator and runs
+``test_kc_qr``, ``test_kc_qr_clients`` and ``test_kc_qr_traffic`` on it in
+``build/coverage/qr``. The measured targets are left out. The figures cover
+the files of ``rtl/kc_qr.f``, the shared units included, and the target
+fails under 90% line or branch coverage, when a cover property of those files
+is never hit and is not listed below, or when a cover point of the following
+table is never hit. ``make coverage-qr`` runs the QR part alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Target
+   * - ``status_DONE``, ``status_RANK_DEF``, ``status_READ_ERR``,
+       ``status_WRITE_ERR``, ``status_WINDOW_ERR``, ``status_BAD_DESC``
+     - each seen
+   * - ``fail_col_0`` to ``fail_col_7``
+     - every column
+   * - ``phase_0``, ``phase_1``
+     - both phases
+   * - ``sat``
+     - a record with ``SAT`` set
+   * - ``arlen_0`` to ``arlen_7``
+     - every read burst length
+   * - ``reads_outstanding_16``, ``writes_outstanding_32``
+     - the read limit and a deep write queue
+   * - ``r_interleaved``
+     - read bursts of two IDs interleaved
+
+The scheduler's ``slot_reuse_next_cycle_c`` and the sequencer's
+``seq_rebind_next_c``, a slot bound again in the cycle after its job end, are
+printed with their counts.
+
+Unreachable cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Event
+   * - ``lane_beat_clip_c``
+     - ``kc_qr_rot_lane``
+     - a returned element of R or z clipped to INT16
+   * - ``rot_beat_clip_c``
+     - ``kc_qr_rot``
+     - an R beat with a clipped element
+
+The output shift q is chosen so that ``rnd_q(M) <= 32767`` for the largest
+magnitude M of the returned values. Because ``rnd_q`` rounds half up
+and is monotonic, every returned value v with ``|v| <= M`` then gives
+``rnd_q(v) >= rnd_q(-M) >= -32768``, so ``sat_16`` never changes a returned
+element of R or z. The same holds for the residual norm, which is one of the
+values that set q, and for x with its own shift qx. The lines that apply
+these clips are excluded from the branch figure for the same reason.
+
+The clips nevertheless have logic of their own, which implements the
+``sat_16`` of the specification. Removing it would need an assertion in its
+place and a change of the specification's wording.
+
+The rotation clips of R and v (``sat_28``), the clipped rotation inputs, the
+residual sum limit and the residual norm limit cannot be reached by a
+problem whose rows hold still. Every rotation is orthogonal up to the
+rounding of c and s, so every element stays within the largest column norm,
+which the shift keeps below 2^26. They are reached by
+``test_qr_rows_change_in_flight`` alone.
