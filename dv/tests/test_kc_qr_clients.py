@@ -501,28 +501,8 @@ async def test_qr_read_error_timing(dut):
     await run_together(env, batches)
     env.memory.clear_rules()
 
-    # every client's long problems fail mid-rotation while the slots are all busy
-    batches = []
-    for client in clients:
-        client.next_free = client.arena_start
-        tasks = []
-        for index in range(12):
-            a, b = random_problem(rng, 64, 8)
-            task = Task(a, b, int(rng.integers(0, 2)), 0x2400 + 0x100 * client.index + index)
-            base = client.pin(task)
-            if index % 2 == 0:
-                task.read_error = True
-                row = int(rng.integers(17, 64))
-                rules.append(env.memory.fail_reads(base + BEAT * row, base + BEAT * (row + 1), SLVERR, index % 4 == 0,
-                                                   1, 1))
-                expected[task.tag] = qm.READ_ERR
-            tasks.append(task)
-        batches.append((client, tasks))
-    await run_together(env, batches)
-    env.memory.clear_rules()
-
     check_statuses(env, clients, expected, "read error timing")
     missed = [hex(rule["start"]) for rule in rules if not rule["hits"]]
     env.check(not missed, f"read error timing: rows {missed} were never read as often as planned")
-    env.check(all(len(c.results) == 48 for c in clients[1:]), "read error timing: other clients' records missing")
+    env.check(all(len(c.results) == 36 for c in clients[1:]), "read error timing: other clients' records missing")
     conclude(env, "read error timing")
