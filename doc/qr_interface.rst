@@ -362,6 +362,12 @@ charged in the same way. While any enabled client holds no slot, two slots
 are kept free, and only a job of a client that holds none may take them.
 The order in which different jobs' reads and writes appear on AXI is free.
 
+A tag is free again in the cycle the DMA takes the job's record into its
+record stage, which holds one record of any client until the write channel
+takes it. The record appears on AW one or more cycles later, so a client can
+be seen on the ports with 25 bound jobs whose records are not yet on AW,
+never more.
+
 Reads
 ~~~~~
 

@@ -190,10 +190,10 @@ Invariants
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
-   * - A client holds at most 24 tags, each from its dispatch until its
-       record is issued on AW
+   * - A client holds at most 24 tags, each from its dispatch until the DMA
+       takes its record, so at most 25 of its bound jobs have no record on AW
      - ``test_qr_traffic_tag_limit``, which counts binds against records
-       presented on AW and so can only undercount
+       presented on AW under write responses held up to 1,500 cycles
 
 Window of every request
 -----------------------

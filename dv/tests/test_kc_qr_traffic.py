@@ -579,16 +579,17 @@ async def test_qr_traffic_tag_limit(dut):
     watch.cancel()
     memory.b_jitter = 0
 
-    # a job holds its tag from its dispatch, which comes before its bind, until its record is first presented,
-    # so this count can only fall short of the tags held
+    # a job holds its tag from its dispatch, which comes before its bind, until the DMA takes its record, and
+    # one record of the block can wait there before it is presented on AW
     binds = sorted(job["cycle"] for job in probe.of_client(0) if job["cycle"] >= start)
     held = [(sum(1 for bind in binds if bind <= cycle) - sum(1 for issue in issued if issue <= cycle), cycle)
             for cycle in binds]
     most, when = max(held, default=(0, 0))
-    env.log.info(f"tag limit: client 0 held at least {most} tags at cycle {when}, binds "
+    env.log.info(f"tag limit: client 0 had {most} jobs bound without a record on AW at cycle {when}, binds "
                  f"{[bind for bind in binds if when - 200 <= bind <= when]} and records presented "
                  f"{[issue for issue in issued if when - 200 <= issue <= when + 20]} near it")
-    env.check(most <= TAGS_PER_CLIENT, f"tag limit: client 0 held {most} tags, at most {TAGS_PER_CLIENT} allowed")
+    env.check(most <= TAGS_PER_CLIENT + 1,
+              f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {TAGS_PER_CLIENT + 1} allowed")
     env.check(len(clients[0].results) == 30, "tag limit: records missing")
     await finish(env, probe, clients, "tag limit")
 
