@@ -3,7 +3,8 @@ FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.small kc_sched.bmc \
-  kc_seq.bmc kc_seq.prove kc_seq.prove_d4 kc_seq.prove_d2 kc_seq.prove_d1
+  kc_seq.bmc kc_seq.prove kc_seq.prove_d4 kc_seq.prove_d2 kc_seq.prove_d1 \
+  kc_qr_seq_board.prove kc_qr_seq_board.cover
 
 # the scheduler's unbounded proof runs on a copy of the package with fewer tags and frames
 FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/kc_pkg.sv
@@ -39,6 +40,6 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  [ -n "$$status" ] || status=TIMEOUT; \
 	  mode=$$(sed -n 's/^mode //p' $(FORMAL_DIR)/$*/config.sby); \
 	  depth=$$(sed -n 's/^depth //p' $(FORMAL_DIR)/$*/config.sby); \
-	  [ "$$mode" = bmc ] || depth=unbounded; \
-	  printf '%-20s %-6s %-10s %-5s %5ss\n' $* $$mode $$depth $$status $$(( $$(date +%s) - start )) \
+	  case $$mode in bmc|cover) ;; *) depth=unbounded ;; esac; \
+	  printf '%-24s %-6s %-10s %-5s %5ss\n' $* $$mode $$depth $$status $$(( $$(date +%s) - start )) \
 	    > $(FORMAL_DIR)/$*.result
