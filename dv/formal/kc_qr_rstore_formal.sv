@@ -1,0 +1,491 @@
+module kc_qr_rstore_formal
+  import kc_pkg::*;
+  import kc_qr_pkg::*;
+#(
+    parameter bit Invariants = 1'b1,
+    parameter bit Exponent   = 1'b0
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              bind_valid_i,
+    input kc_qr_bind_t                       bind_i,
+    input logic                              issue_valid_i,
+    input kc_qr_issue_t                      issue_i,
+    input kc_qr_row_t                        wr_data_i,
+    input logic                              res_on_rotate_i,
+    input logic              [ QrResW-1:0]   res_value_i,
+    input logic                              gen_on_rotate_i,
+    input kc_qr_gen_t                        gen_i,
+    input logic                              rank_req_valid_i,
+    input kc_qr_rank_req_t                   rank_req_i,
+    input logic              [  SlotW-1:0]   watch_slot_i,
+    input logic              [ QrColW-1:0]   watch_row_i
+);
+
+  localparam int unsigned Depth = QrResAddAt + 1;
+  localparam int unsigned MagW = QrElemW;
+  localparam int unsigned ExpReadAt = QrWriteAt - 7;
+
+  typedef logic [MagW-1:0] mag_t;
+
+  function automatic mag_t magnitude(input logic signed [QrElemW-1:0] value);
+    magnitude = value[QrElemW-1] ? mag_t'(-value) : mag_t'(value);
+  endfunction
+
+  logic signed [QrElemW-1:0] diag;
+  logic [QrResW-1:0] res_sum;
+  kc_qr_row_t rrow;
+  kc_qr_fmt_t fmt;
+  kc_qr_recip_t recip;
+  logic [QrMaxCols-1:0] rank_le;
+  logic exp_valid;
+  kc_qr_exp_t exp_result;
+
+  logic rrow_wr_valid, res_add_valid, gen_valid;
+  kc_qr_rrow_wr_t rrow_wr;
+  kc_qr_res_add_t res_add;
+
+  kc_qr_rstore dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bind_valid_i    (bind_valid_i),
+      .bind_i          (bind_i),
+      .issue_valid_i   (issue_valid_i),
+      .issue_i         (issue_i),
+      .diag_o          (diag),
+      .res_sum_o       (res_sum),
+      .rrow_o          (rrow),
+      .fmt_o           (fmt),
+      .recip_o         (recip),
+      .rrow_wr_valid_i (rrow_wr_valid),
+      .rrow_wr_i       (rrow_wr),
+      .res_add_valid_i (res_add_valid),
+      .res_add_i       (res_add),
+      .gen_valid_i     (gen_valid),
+      .gen_i           (gen_i),
+      .rank_req_valid_i(rank_req_valid_i),
+      .rank_req_i      (rank_req_i),
+      .rank_le_o       (rank_le),
+      .exp_valid_o     (exp_valid),
+      .exp_o           (exp_result)
+  );
+
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // issued operations, stage k holding the one issued k cycles ago
+  logic [Depth:1] hist_valid_q;
+  kc_qr_op_e [Depth:1] hist_op_q;
+  logic [Depth:1][SlotW-1:0] hist_slot_q;
+  logic [Depth:1][QrColW-1:0] hist_col_q;
+  logic [Depth:1][QrColsW-1:0] hist_cols_q;
+  logic [Depth:1] hist_empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hist_valid_q <= '0;
+    else hist_valid_q <= {hist_valid_q[Depth-1:1], issue_valid_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    hist_op_q    <= {hist_op_q[Depth-1:1], issue_i.op};
+    hist_slot_q  <= {hist_slot_q[Depth-1:1], issue_i.slot};
+    hist_col_q   <= {hist_col_q[Depth-1:1], issue_i.col};
+    hist_cols_q  <= {hist_cols_q[Depth-1:1], issue_i.cols};
+    hist_empty_q <= {hist_empty_q[Depth-1:1], issue_i.empty};
+  end
+
+  function automatic logic writes_row(input kc_qr_op_e op);
+    writes_row = (op == QrLoad) || (op == QrRotate);
+  endfunction
+
+  // rotation array and generator at their fixed offsets
+  assign rrow_wr_valid = hist_valid_q[QrWriteAt] && writes_row(hist_op_q[QrWriteAt]);
+  assign rrow_wr.slot = hist_slot_q[QrWriteAt];
+  assign rrow_wr.row = hist_col_q[QrWriteAt];
+  assign rrow_wr.data = wr_data_i;
+  assign res_add_valid = hist_valid_q[QrResAddAt] && ((hist_op_q[QrResAddAt] == QrZeroRow) ||
+      (hist_op_q[QrResAddAt] == QrRotate && res_on_rotate_i));
+  assign res_add.slot = hist_slot_q[QrResAddAt];
+  assign res_add.value = res_value_i;
+  assign gen_valid = hist_valid_q[QrGenOutAt] && ((hist_op_q[QrGenOutAt] inside {QrRecip, QrRoot}) ||
+      (hist_op_q[QrGenOutAt] == QrRotate && gen_on_rotate_i));
+
+  // watched slot and row, fixed for the run
+  logic [SlotW-1:0] watch_slot_q;
+  logic [QrColW-1:0] watch_row_q;
+  always_ff @(posedge clk_i) begin
+    watch_slot_q <= watch_slot_i;
+    watch_row_q  <= watch_row_i;
+  end
+
+  logic [QrColsW-1:0] cols_q;
+  logic bound_q, root_job_q;
+
+  // sequencer rules: an r row is busy from its step's issue to the write-back, a slot is bound and
+  // its exponent issued with nothing of it in flight, and nothing follows the exponent until its
+  // result
+  logic [NumSlots-1:0] slot_flight, exp_flight;
+  logic row_taken;
+
+  always_comb begin
+    slot_flight = '0;
+    exp_flight = '0;
+    row_taken = 1'b0;
+    for (int k = 1; k <= Depth; k++) begin
+      if (hist_valid_q[k]) begin
+        slot_flight[hist_slot_q[k]] = 1'b1;
+        if (k < QrWriteAt && hist_op_q[k] == QrExp) exp_flight[hist_slot_q[k]] = 1'b1;
+        if (k <= QrWriteAt && writes_row(hist_op_q[k]) && hist_slot_q[k] == issue_i.slot &&
+            hist_col_q[k] == issue_i.col) begin
+          row_taken = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (watch_slot_i == watch_slot_q && watch_row_i == watch_row_q);
+      if (bind_valid_i) begin
+        assume (!slot_flight[bind_i.slot]);
+        assume (bind_i.cols != '0 && bind_i.cols <= QrColsW'(QrMaxCols));
+      end
+      if (issue_valid_i) begin
+        assume (issue_i.op <= QrWbX);
+        assume (issue_i.cols != '0 && issue_i.cols <= QrColsW'(QrMaxCols));
+        assume (QrColsW'(issue_i.col) < issue_i.cols);
+        assume (!(bind_valid_i && bind_i.slot == issue_i.slot));
+        assume (!exp_flight[issue_i.slot]);
+        if (issue_i.op inside {QrLoad, QrRotate, QrBack, QrWbRow}) assume (!row_taken);
+        if (issue_i.op == QrExp) assume (!slot_flight[issue_i.slot]);
+        if (issue_i.slot == watch_slot_i) begin
+          assume (bound_q && issue_i.cols == cols_q);
+          if (issue_i.op == QrExp) assume (root_job_q);
+        end
+      end
+      if (rrow_wr_valid) assume ($signed(wr_data_i[rrow_wr.row]) > 0);
+      if (rank_req_valid_i) assume (!(rrow_wr_valid && rrow_wr.slot == rank_req_i.slot));
+    end
+  end
+
+  // reference of the watched slot
+  logic fmt_known_q;
+  logic [QrMaxCols-1:0] ever_q, job_q, recip_ever_q, recip_job_q;
+  logic [QrMaxCols-1:0][QrElemW-1:0] diag_ref_q;
+  logic [QrMaxCols-1:0][MagW-1:0] row_max_ref_q, z_ref_q;
+  logic [QrMaxCols-1:0][QrYW-1:0] y_ref_q;
+  logic [QrMaxCols-1:0][HalfExpW-1:0] half_ref_q;
+  logic [QrElemW-1:0] root_ref_q;
+  logic root_sat_ref_q;
+  logic [QrResW-1:0] res_ref_q;
+  kc_qr_row_t row_ref_q;
+  kc_qr_fmt_t fmt_ref_q;
+
+  logic watch_wr, watch_gen, watch_res, watch_bind, watch_exp;
+  mag_t write_max;
+  logic [QrResW:0] res_wide;
+
+  assign watch_wr = rrow_wr_valid && rrow_wr.slot == watch_slot_i;
+  assign watch_gen = gen_valid && hist_slot_q[QrGenOutAt] == watch_slot_i;
+  assign watch_res = res_add_valid && res_add.slot == watch_slot_i;
+  assign watch_bind = bind_valid_i && bind_i.slot == watch_slot_i;
+  assign watch_exp = hist_valid_q[QrWriteAt] && hist_op_q[QrWriteAt] == QrExp &&
+      hist_slot_q[QrWriteAt] == watch_slot_i;
+  assign res_wide = {1'b0, res_ref_q} + {1'b0, res_value_i};
+
+  always_comb begin
+    write_max = '0;
+    for (int k = 0; k < QrElems; k++) begin
+      if (magnitude(wr_data_i[k]) > write_max) write_max = magnitude(wr_data_i[k]);
+    end
+  end
+
+  // what the exponent choice must read: rows the job wrote below n, its root and its reciprocals
+  logic [QrMaxCols:0][MagW-1:0] value_ref;
+  logic [QrMaxCols-1:0][MagW-1:0] z_sel_ref;
+  logic [QrMaxCols-1:0][HalfExpW-1:0] half_sel_ref;
+  logic recip_all;
+
+  always_comb begin
+    recip_all = 1'b1;
+    for (int row = 0; row < QrMaxCols; row++) begin
+      logic used;
+      used = QrColsW'(row) < cols_q;
+      value_ref[row] = (used && job_q[row]) ? row_max_ref_q[row] : '0;
+      z_sel_ref[row] = (used && job_q[row]) ? z_ref_q[row] : '0;
+      half_sel_ref[row] = used ? half_ref_q[row] : {1'b0, {(HalfExpW - 1) {1'b1}}};
+      if (used && !recip_job_q[row]) recip_all = 1'b0;
+    end
+    value_ref[QrMaxCols] = root_ref_q;
+  end
+
+  logic exp_read_ok;
+  always_comb begin
+    exp_read_ok = (dut.exp_root_q[1] == root_ref_q) && (dut.exp_root_sat_q[1] == root_sat_ref_q) &&
+        (dut.exp_recip_all_q[1] == recip_all);
+    for (int row = 0; row <= QrMaxCols; row++) begin
+      if (dut.exp_value_q[row] != value_ref[row]) exp_read_ok = 1'b0;
+    end
+    for (int row = 0; row < QrMaxCols; row++) begin
+      if (dut.exp_z_q[row] != z_sel_ref[row]) exp_read_ok = 1'b0;
+      if ((QrColsW'(row) >= cols_q || recip_job_q[row]) && dut.exp_half_q[row] != half_sel_ref[row]) begin
+        exp_read_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= 1'b0;
+      fmt_known_q <= 1'b0;
+      ever_q <= '0;
+      job_q <= '0;
+      recip_ever_q <= '0;
+      recip_job_q <= '0;
+      root_job_q <= 1'b0;
+      cols_q <= '0;
+    end else begin
+      if (watch_bind) begin
+        bound_q <= 1'b1;
+        job_q <= '0;
+        recip_job_q <= '0;
+        root_job_q <= 1'b0;
+        cols_q <= bind_i.cols;
+      end
+      if (watch_wr) begin
+        ever_q[rrow_wr.row] <= 1'b1;
+        job_q[rrow_wr.row]  <= 1'b1;
+      end
+      if (watch_gen && hist_op_q[QrGenOutAt] == QrRecip) begin
+        recip_ever_q[hist_col_q[QrGenOutAt]] <= 1'b1;
+        recip_job_q[hist_col_q[QrGenOutAt]]  <= 1'b1;
+      end
+      if (watch_gen && hist_op_q[QrGenOutAt] == QrRoot) root_job_q <= 1'b1;
+      if (watch_exp) fmt_known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (watch_bind) res_ref_q <= '0;
+    if (watch_res) res_ref_q <= res_wide[QrResW] ? '1 : res_wide[QrResW-1:0];
+    if (watch_wr) begin
+      diag_ref_q[rrow_wr.row] <= wr_data_i[rrow_wr.row];
+      row_max_ref_q[rrow_wr.row] <= write_max;
+      z_ref_q[rrow_wr.row] <= magnitude(wr_data_i[QrBElem]);
+      if (rrow_wr.row == watch_row_i) row_ref_q <= wr_data_i;
+    end
+    if (watch_gen && hist_op_q[QrGenOutAt] == QrRecip) begin
+      y_ref_q[hist_col_q[QrGenOutAt]] <= gen_i.y;
+      half_ref_q[hist_col_q[QrGenOutAt]] <= gen_i.half_exp;
+    end
+    if (watch_gen && hist_op_q[QrGenOutAt] == QrRoot) begin
+      root_ref_q <= gen_i.root;
+      root_sat_ref_q <= gen_i.sat;
+    end
+    if (watch_exp) begin
+      fmt_ref_q.r_shift <= exp_result.r_shift;
+      fmt_ref_q.fx <= exp_result.fx;
+    end
+  end
+
+  // values expected at the outputs one cycle after they are read
+  logic diag_check_q, res_check_q, row_check_q, recip_check_q, fmt_check_q, rank_check_q;
+  logic [QrElemW-1:0] diag_expect_q;
+  logic [QrResW-1:0] res_expect_q;
+  kc_qr_row_t row_expect_q;
+  kc_qr_recip_t recip_expect_q;
+  kc_qr_fmt_t fmt_expect_q;
+  logic [QrMaxCols-1:0] rank_expect_q, rank_known_q;
+  logic watch_issue, watch_read;
+  logic [QrColW-1:0] read_col;
+
+  assign watch_issue = issue_valid_i && issue_i.slot == watch_slot_i;
+  assign watch_read = hist_valid_q[QrRowReadAt] && hist_slot_q[QrRowReadAt] == watch_slot_i;
+  assign read_col = hist_col_q[QrRowReadAt];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diag_check_q  <= 1'b0;
+      res_check_q   <= 1'b0;
+      row_check_q   <= 1'b0;
+      recip_check_q <= 1'b0;
+      fmt_check_q   <= 1'b0;
+      rank_check_q  <= 1'b0;
+    end else begin
+      diag_check_q  <= watch_issue && ever_q[issue_i.col];
+      res_check_q   <= watch_issue && bound_q;
+      row_check_q   <= watch_read && read_col == watch_row_i && ever_q[read_col] &&
+          (hist_op_q[QrRowReadAt] inside {QrRotate, QrBack, QrWbRow});
+      recip_check_q <= watch_read && recip_ever_q[read_col];
+      fmt_check_q   <= watch_read && fmt_known_q;
+      rank_check_q  <= rank_req_valid_i && rank_req_i.slot == watch_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    diag_expect_q <= diag_ref_q[issue_i.col];
+    res_expect_q <= res_ref_q;
+    row_expect_q <= row_ref_q;
+    recip_expect_q.y <= y_ref_q[read_col];
+    recip_expect_q.half_exp <= half_ref_q[read_col];
+    fmt_expect_q <= fmt_ref_q;
+    rank_known_q <= ever_q;
+    for (int row = 0; row < QrMaxCols; row++) begin
+      rank_expect_q[row] <= 64'(diag_ref_q[row]) <= (64'(rank_req_i.epsilon) << rank_req_i.shift);
+    end
+  end
+
+  if (!Exponent) begin : g_rows
+    // operands at I+1 hold the last value written before the issue
+    rstore_diag_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !diag_check_q || (diag == diag_expect_q));
+    rstore_res_sum_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !res_check_q || (res_sum == res_expect_q));
+    // the row read at I+18 returns the last write of that row
+    rstore_row_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !row_check_q || (rrow == row_expect_q));
+    rstore_recip_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !recip_check_q || (recip == recip_expect_q));
+    rstore_rank_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !rank_check_q || ((rank_le & rank_known_q) == (rank_expect_q & rank_known_q)));
+    // the ram never reads the word it writes
+    rstore_ram_word_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(dut.u_ram.re_i && dut.u_ram.we_i && dut.u_ram.raddr_i == dut.u_ram.waddr_i));
+  end else begin : g_exp
+    // the exponent result comes at I+22 of every QrExp, and for the watched slot matches the rules
+    rstore_exp_valid_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        exp_valid == (hist_valid_q[QrWriteAt] && hist_op_q[QrWriteAt] == QrExp));
+    rstore_exp_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !exp_valid || exp_result.slot == hist_slot_q[QrWriteAt]);
+    // the choice reads, at I+15, only the rows the job wrote below n
+    rstore_exp_read_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(hist_valid_q[ExpReadAt+1] && hist_op_q[ExpReadAt+1] == QrExp &&
+          hist_slot_q[ExpReadAt+1] == watch_slot_i) || exp_read_ok);
+    // the slot format read at I+18 is the slot's last exponent result
+    rstore_fmt_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !fmt_check_q || (fmt == fmt_expect_q));
+  end
+
+  rstore_exp_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_valid_q[ExpReadAt+1] && hist_op_q[ExpReadAt+1] == QrExp &&
+      hist_slot_q[ExpReadAt+1] == watch_slot_i && value_ref[0] != '0 && cols_q > 1);
+
+  // relations that make the proof inductive
+  if (Invariants) begin : g_inv
+    localparam int unsigned RowAddrW = SlotW + QrColW;
+    logic pipe_ok, store_ok;
+    logic [RowAddrW-1:0] watch_addr;
+
+    assign watch_addr = {watch_slot_i, watch_row_i};
+
+    always_comb begin
+      pipe_ok = 1'b1;
+      for (int k = 1; k < Depth; k++) begin
+        if (dut.stage_valid_q[k] != hist_valid_q[k]) pipe_ok = 1'b0;
+        if (hist_valid_q[k] && (dut.stage_q[k].op != hist_op_q[k] ||
+            dut.stage_q[k].slot != hist_slot_q[k] || dut.stage_q[k].col != hist_col_q[k] ||
+            dut.stage_q[k].cols != hist_cols_q[k] || dut.stage_q[k].empty != hist_empty_q[k])) begin
+          pipe_ok = 1'b0;
+        end
+      end
+      if (dut.max_valid_q != (hist_valid_q[QrWriteAt+1] && writes_row(hist_op_q[QrWriteAt+1]))) begin
+        pipe_ok = 1'b0;
+      end
+      if (dut.max_valid_q && (dut.max_slot_q != hist_slot_q[QrWriteAt+1] ||
+          dut.max_row_q != hist_col_q[QrWriteAt+1])) begin
+        pipe_ok = 1'b0;
+      end
+      if (dut.group_valid_q != (hist_valid_q[QrWriteAt+2] && writes_row(hist_op_q[QrWriteAt+2]))) begin
+        pipe_ok = 1'b0;
+      end
+      if (dut.group_valid_q && (dut.group_slot_q != hist_slot_q[QrWriteAt+2] ||
+          dut.group_row_q != hist_col_q[QrWriteAt+2])) begin
+        pipe_ok = 1'b0;
+      end
+
+      // the history keeps the sequencer's rules
+      for (int k = 1; k <= Depth; k++) begin
+        if (hist_valid_q[k]) begin
+          if (hist_op_q[k] > QrWbX || hist_cols_q[k] == '0 || hist_cols_q[k] > QrColsW'(QrMaxCols) ||
+              QrColsW'(hist_col_q[k]) >= hist_cols_q[k]) begin
+            pipe_ok = 1'b0;
+          end
+          if (hist_slot_q[k] == watch_slot_i && (!bound_q || hist_cols_q[k] != cols_q)) pipe_ok = 1'b0;
+          if (hist_slot_q[k] == watch_slot_i && hist_op_q[k] == QrExp && !root_job_q) pipe_ok = 1'b0;
+          for (int l = k + 1; l <= Depth; l++) begin
+            if (hist_valid_q[l] && hist_slot_q[l] == hist_slot_q[k]) begin
+              if (hist_op_q[l] == QrExp && l - k < QrWriteAt) pipe_ok = 1'b0;
+              if (hist_op_q[k] == QrExp) pipe_ok = 1'b0;
+              if (writes_row(hist_op_q[l]) && l - k <= QrWriteAt && hist_col_q[l] == hist_col_q[k] &&
+                  (hist_op_q[k] inside {QrLoad, QrRotate, QrBack, QrWbRow})) begin
+                pipe_ok = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      store_ok = 1'b1;
+      if ((job_q & ~ever_q) != '0 || (recip_job_q & ~recip_ever_q) != '0) store_ok = 1'b0;
+      if (!bound_q && (job_q != '0 || recip_job_q != '0 || root_job_q)) store_ok = 1'b0;
+      if (!Exponent) begin
+        if (ever_q[watch_row_i] && dut.u_ram.g_model.mem_q[watch_addr] != row_ref_q) store_ok = 1'b0;
+        if (bound_q && dut.res_q[watch_slot_i] != res_ref_q) store_ok = 1'b0;
+      end else begin
+        if (dut.written_q[watch_slot_i] != job_q) store_ok = 1'b0;
+        if (dut.recip_ok_q[watch_slot_i] != recip_job_q) store_ok = 1'b0;
+        if (root_job_q && (dut.root_q[watch_slot_i] != root_ref_q ||
+            dut.root_sat_q[watch_slot_i] != root_sat_ref_q)) begin
+          store_ok = 1'b0;
+        end
+        if (fmt_known_q && dut.fmt_q[watch_slot_i] != fmt_ref_q) store_ok = 1'b0;
+      end
+      for (int row = 0; row < QrMaxCols; row++) begin
+        logic at_max, at_group;
+        at_max = dut.max_valid_q && dut.max_slot_q == watch_slot_i && dut.max_row_q == QrColW'(row);
+        at_group = dut.group_valid_q && dut.group_slot_q == watch_slot_i &&
+            dut.group_row_q == QrColW'(row);
+        if (ever_q[row]) begin
+          if (!Exponent && dut.diag_q[watch_slot_i][row] != diag_ref_q[row]) store_ok = 1'b0;
+          if (Exponent && !at_max && !at_group && (dut.row_max_q[watch_slot_i][row] != row_max_ref_q[row] ||
+              dut.z_abs_q[watch_slot_i][row] != z_ref_q[row])) begin
+            store_ok = 1'b0;
+          end
+        end
+        if (Exponent && at_max) begin
+          mag_t top;
+          top = '0;
+          for (int k = 0; k < QrElems; k++) begin
+            if (dut.elem_abs_q[k] > top) top = dut.elem_abs_q[k];
+          end
+          if (top != row_max_ref_q[row] || dut.elem_abs_q[QrBElem] != z_ref_q[row]) store_ok = 1'b0;
+        end
+        if (Exponent && at_group) begin
+          mag_t top;
+          top = '0;
+          for (int group = 0; group < 3; group++) begin
+            if (dut.group_max_q[group] > top) top = dut.group_max_q[group];
+          end
+          if (top != row_max_ref_q[row] || dut.group_z_q != z_ref_q[row]) store_ok = 1'b0;
+        end
+        if (recip_ever_q[row] && (dut.recip_q[watch_slot_i][row].y != y_ref_q[row] ||
+            dut.recip_q[watch_slot_i][row].half_exp != half_ref_q[row])) begin
+          store_ok = 1'b0;
+        end
+      end
+    end
+
+    rstore_inv_pipe_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_ok);
+    rstore_inv_store_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) store_ok);
+  end
+
+endmodule
