@@ -153,9 +153,28 @@ Invariants
      - the environment, in every top-level test
    * - No rotation issues before the R row it reads is written
      - ``board_issue_not_busy_a`` and ``board_wb_busy_a`` in the sequencer,
-       and the rotation array's assertions on its context and R-row writes
+       the rotation array's assertions on its context and R-row writes, and
+       the scoreboard proof
    * - Rows reach every R row in row order
-     - ``board_rrow_order_a`` and ``board_row_order_a`` in the sequencer
+     - ``board_rrow_order_a`` and ``board_row_order_a`` in the sequencer,
+       and the scoreboard proof
+   * - Every step of a row is made, on its next nonzero element, every busy
+       flag is released once, and all-zero rows are skipped
+     - the scoreboard proof
+   * - An R row, diagonal copy, residual sum or reciprocal that is read
+       holds the last value written before the read
+     - ``rstore_read_loaded_row_a`` in the R store, and the R store's rows
+       proof
+   * - The R RAM never reads and writes one word in the same cycle
+     - ``rstore_read_not_written_a`` and ``ram_same_word_a``, and the R
+       store's rows proof
+   * - The output shift, ``FX`` and returned residual use only the rows the
+       job wrote below n
+     - ``test-qr-rstore`` and the R store's exponent proof
+   * - Every back-substitution step is done exactly once and reads the x of
+       the earlier steps of its job
+     - ``back_step_order_a`` and ``back_step_one_at_a_time_a`` in the
+       back-substitution unit, and its proof
    * - Nothing a client reads or receives was written by another client's
        job
      - the memory comparison of every top-level test,
@@ -166,3 +185,14 @@ Invariants
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
+
+Formal proofs
+-------------
+
+``make formal`` proves the scoreboard ``kc_qr_seq_board``, the RAM wrapper
+``kc_ram_1r1w``, the R store ``kc_qr_rstore`` and the back-substitution unit
+``kc_qr_back`` without a bound, by induction. Each proof plays the unit's
+neighbours at their fixed offsets and checks the unit against its own record
+of what was issued and written. The properties, the environment of each
+proof and its limits are given in the formal proofs document (section "QR
+engine").

@@ -355,7 +355,7 @@ module kc_qr_rstore_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(dut.u_ram.re_i && dut.u_ram.we_i && dut.u_ram.raddr_i == dut.u_ram.waddr_i));
   end else begin : g_exp
-    // the exponent result comes at I+22 of every QrExp, and for the watched slot matches the rules
+    // the exponent result comes at I+22 of every QrExp
     rstore_exp_valid_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         exp_valid == (hist_valid_q[QrWriteAt] && hist_op_q[QrWriteAt] == QrExp));
