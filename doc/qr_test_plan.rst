@@ -194,5 +194,5 @@ Formal proofs
 ``kc_qr_back`` without a bound, by induction. Each proof plays the unit's
 neighbours at their fixed offsets and checks the unit against its own record
 of what was issued and written. The properties, the environment of each
-proof and its limits are given in the formal proofs document (section "QR
-engine").
+proof and its limits are given in the document "Formal proofs", section
+"QR engine".
