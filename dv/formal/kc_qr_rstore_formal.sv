@@ -372,6 +372,8 @@ module kc_qr_rstore_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) !fmt_check_q || (fmt == fmt_expect_q));
   end
 
+  rstore_row_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) row_check_q && res_check_q && rrow != '0);
   rstore_exp_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       hist_valid_q[ExpReadAt+1] && hist_op_q[ExpReadAt+1] == QrExp &&
