@@ -58,7 +58,7 @@ Top-level suites
        ``test_qr_traffic_disable_drain``, ``test_qr_traffic_read_error``,
        ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``,
        ``test_qr_traffic_write_stall``, ``test_qr_traffic_tag_limit``,
-       ``test_qr_traffic_disable_at_dispatch``
+       ``test_qr_traffic_record_limit``, ``test_qr_traffic_disable_at_dispatch``
 
 Unit testbenches
 ----------------
@@ -159,6 +159,11 @@ Corner cases
      - ``test_qr_traffic_write_stall``
    * - One client at its limit of 24 tags
      - ``test_qr_traffic_tag_limit``
+   * - One client's record responses held for 4,000 cycles while 48
+       one-element jobs finish, so its open records reach 32 and the next
+       record waits
+     - ``test_qr_traffic_record_limit``, which counts the client's records on
+       AW against their responses and fails above 32 or below it
    * - A disable swept over the dispatch of a job, and disables while jobs
        dispatch back to back
      - ``test_qr_traffic_disable_at_dispatch``

@@ -107,6 +107,7 @@ class AxiMemory:
         self.read_delays = []
         self.b_jitter = 0
         self.b_due = {}
+        self.b_holds = {}
         self.tasks = []
         self.start()
 
@@ -149,11 +150,16 @@ class AxiMemory:
     def delay_reads(self, start, end, cycles):
         self.read_delays.append((start, end, cycles))
 
+    def hold_responses(self, awid, until):
+        """Hold every write response of awid until cycle until, which AXI allows for as long as it likes."""
+        self.b_holds[awid] = until
+
     def clear_rules(self):
         self.read_rules = []
         self.write_rules = []
         self.read_delays = []
         self.b_jitter = 0
+        self.b_holds = {}
 
     def _write_response(self, awid, address):
         response = self.write_errors.get(address, 0)
@@ -218,7 +224,7 @@ class AxiMemory:
                     if strobe >> byte & 1:
                         self.data[offset + byte] = data[byte]
             response = self._write_response(awid, address)
-            due = cycle_now() + LATENCY
+            due = max(cycle_now() + LATENCY, self.b_holds.get(awid, 0))
             if self.b_jitter:
                 # responses of one id keep their order, so the jitter only
                 # reorders responses across ids

@@ -131,7 +131,7 @@ class QrClient(Client):
     def __init__(self, env, index, ring_size=16, epsilon=0, window=None):
         win_base, win_limit = window or window_of(index)
         super().__init__(env, index, win_base, ring_size, win_base, win_limit, epsilon)
-        self.arena_start = win_base + RING_BYTES
+        self.arena_start = win_base + max(RING_BYTES, km.RING_ENTRY_BYTES * ring_size)
         self.arena_end = win_limit
         self.next_free = self.arena_start
         self.watch = None

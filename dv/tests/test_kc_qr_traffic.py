@@ -15,6 +15,8 @@ SPANS = 3
 SLOT_BITS = 4
 HALT_BITS = 0x34
 TAGS_PER_CLIENT = 24
+RECORDS_OPEN = 32
+RECORD_HOLD = 4000
 
 # kc_qr_bind_t from its top bit down
 BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
@@ -592,6 +594,31 @@ async def test_qr_traffic_tag_limit(dut):
               f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {TAGS_PER_CLIENT + 1} allowed")
     env.check(len(clients[0].results) == 30, "tag limit: records missing")
     await finish(env, probe, clients, "tag limit")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_traffic_record_limit(dut):
+    env, rng, clients, probe = await traffic(dut, 1771, 1, ring_size=64)
+    client = clients[0]
+    record_id = 1 + client.index
+
+    # the client's record responses are held while 48 one-element jobs finish, so its open records reach the limit
+    env.memory.hold_responses(record_id, cycle_now() + RECORD_HOLD)
+    env.monitor.trace = []
+    tasks = [problem_of(rng, 0x1900 + i, 1, 1, opcode=0) for i in range(48)]
+    await run_batch(env, client, tasks, STALL_BUDGET)
+
+    # open records on the ports, a response taken before an address of the same cycle
+    level = most = 0
+    for event in sorted(env.monitor.trace, key=lambda event: (event[0], event[1] != "b")):
+        if event[2] == record_id and event[1] in ("aw", "b"):
+            level += 1 if event[1] == "aw" else -1
+            most = max(most, level)
+    figure("QR records of one client open at once, responses held", most, f"at most {RECORDS_OPEN}")
+    env.check(most <= RECORDS_OPEN, f"record limit: {most} records of client 0 open, at most {RECORDS_OPEN} allowed")
+    env.check(most == RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
+    env.check(len(client.results) == len(tasks), "record limit: records missing")
+    await finish(env, probe, clients, "record limit")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
