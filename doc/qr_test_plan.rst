@@ -469,8 +469,28 @@ Unreachable cover properties
    * - ``rot_beat_clip_c``
      - ``kc_qr_rot``
      - an R beat with a clipped element
+   * - ``rec_write_before_end_c``
+     - ``kc_qr_sched_rec``
+     - the last write of a job completed before its job end
 
-The output shift q is chosen so that ``rnd_q(M) <= 32767`` for the largest
+A job's last issued operation is its last write-back, whose beat reaches the
+DMA at ``QrBeatAt`` and, through the beat buffer and the write register, is
+on W two cycles later at the earliest. Its response can come in the cycle
+after the W handshake at the earliest, and the write completion is
+registered once more, which is the cycle in which the sequencer's job end for
+the same operation, ``QrDoneAt`` plus one register, reaches the scheduler. A
+write completion before the job end would need a response in the cycle of
+the W handshake, which AXI does not allow. A run of 12 single jobs with the
+test memory's fastest responses, two cycles after W, saw the completion one
+to six cycles after the job end, as the argument says.
+
+The same argument shows that ``rec_write_with_end_c`` (the completion in the
+cycle of the job end) needs a response in the cycle after the W handshake.
+That is legal, but the test memory answers two cycles after it at the
+earliest, so the property is listed in ``dv/coverage/waived.txt`` as not
+reached, and the same-cycle case of the record logic is not exercised.
+
+
 magnitude M of the returned values. Because ``rnd_q`` rounds half up
 and is monotonic, every returned value v with ``|v| <= M`` then gives
 ``rnd_q(v) >= rnd_q(-M) >= -32768``, so ``sat_16`` never changes a returned

@@ -255,6 +255,7 @@ def main():
     parser.add_argument("--block", choices=sorted(BLOCKS), default="chol", help="block whose files are measured")
     parser.add_argument("--exclusions", default=str(Path(__file__).with_name("exclusions.txt")))
     parser.add_argument("--unreachable", default=str(Path(__file__).with_name("unreachable.txt")))
+    parser.add_argument("--waived", default=str(Path(__file__).with_name("waived.txt")))
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed lines and branches")
     args = parser.parse_args()
@@ -307,6 +308,12 @@ def main():
             failures.append(f"unreachable cover property {name} is in no file of rtl/")
         elif name in own:
             unreachable[name] = reason
+    waived = {}
+    for name, reason in read_unreachable(args.waived).items():
+        if name not in every:
+            failures.append(f"waived cover property {name} is in no file of rtl/")
+        elif name in own:
+            waived[name] = reason
     if not rtl_counts:
         failures.append("no cover properties in the coverage data, the model needs --coverage-user")
     for source, names in labels.items():
@@ -318,9 +325,10 @@ def main():
         print(f"  {name:<40}{rtl_counts.get(name, 0):>8}")
         if name not in rtl_counts:
             failures.append(f"cover property {name} is not in the coverage data")
-    missed_rtl = sorted(name for name in rtl_counts if not rtl_counts[name] and name not in unreachable)
+    missed_rtl = sorted(name for name in rtl_counts
+                        if not rtl_counts[name] and name not in unreachable and name not in waived)
     hit = sum(1 for count in rtl_counts.values() if count)
-    print(f"  {hit} of {len(rtl_counts)} hit, {len(unreachable)} listed as unreachable")
+    print(f"  {hit} of {len(rtl_counts)} hit, {len(unreachable)} listed as unreachable, {len(waived)} waived")
     for name in missed_rtl:
         failures.append(f"cover property {name} never hit")
     for name in sorted(unreachable):
@@ -330,6 +338,13 @@ def main():
             failures.append(f"cover property {name} is listed as unreachable but was hit {rtl_counts[name]} times")
         else:
             print(f"  unreachable {name}: {unreachable[name]}")
+    for name in sorted(waived):
+        if name not in rtl_counts:
+            continue
+        if rtl_counts[name]:
+            failures.append(f"cover property {name} is waived but was hit {rtl_counts[name]} times")
+        else:
+            print(f"  waived, not reached {name}: {waived[name]}")
 
     # env cover points
     counts = read_cover_points(args.runs)

@@ -106,6 +106,7 @@ class AxiMemory:
         self.write_rules = []
         self.read_delays = []
         self.b_jitter = 0
+        self.b_latency = LATENCY
         self.b_due = {}
         self.b_holds = {}
         self.tasks = []
@@ -159,6 +160,7 @@ class AxiMemory:
         self.write_rules = []
         self.read_delays = []
         self.b_jitter = 0
+        self.b_latency = LATENCY
         self.b_holds = {}
 
     def _write_response(self, awid, address):
@@ -224,7 +226,7 @@ class AxiMemory:
                     if strobe >> byte & 1:
                         self.data[offset + byte] = data[byte]
             response = self._write_response(awid, address)
-            due = max(cycle_now() + LATENCY, self.b_holds.get(awid, 0))
+            due = max(cycle_now() + self.b_latency, self.b_holds.get(awid, 0))
             if self.b_jitter:
                 # responses of one id keep their order, so the jitter only
                 # reorders responses across ids

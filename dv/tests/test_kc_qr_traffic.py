@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, cycle_now, value_of
+from kc_env import BEAT, LATENCY, cycle_now, value_of
 from kc_measure import burst_pauses, figure, steady_memory
 from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, run_batch, run_together, setup, window_of
 from test_kc_clients import check_records_once, covered, spans
@@ -619,6 +619,22 @@ async def test_qr_traffic_record_limit(dut):
     env.check(most == RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
     env.check(len(client.results) == len(tasks), "record limit: records missing")
     await finish(env, probe, clients, "record limit")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_traffic_fast_responses(dut):
+    env, rng, clients, probe = await traffic(dut, 1781, 4, ring_size=32)
+
+    # a subordinate that answers a write as early as it can, so a job's last write can complete by its job end
+    env.memory.b_latency = 0
+    runs = [cocotb.start_soon(run_batch(env, client, good_tasks(rng, 16, 0x1800 + 0x100 * client.index, rows=(1, 9)),
+                                        STALL_BUDGET)) for client in clients]
+    for run in runs:
+        await run
+    env.memory.b_latency = LATENCY
+
+    env.check(all(len(c.results) == 16 for c in clients), "fast responses: records missing")
+    await finish(env, probe, clients, "fast responses")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
