@@ -14,10 +14,12 @@ PNR_LOGS = $(PNR_DIR)/logs/asap7/kc_chol/base
 PNR_NETLIST = $(PNR_RESULTS)/6_final.v
 
 # The netlist and constraints are copied in by hand and marked old with -o,
-# because the flow would otherwise synthesize the RTL itself.
+# because the flow would otherwise synthesize the RTL itself. pnr_clocks.tcl aligns the
+# virtual port clock with the clock tree from the floorplan on.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   OPENROAD_EXE=$$(command -v $(PNR_BIN)) NUM_CORES=$(PNR_CORES) \
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
   SYNTH_NETLIST_FILES=$(SYNTH_DIR)/kc_chol.v \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
