@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
-"""Print the figures of a finished layout from the flow's reports.
+"""Print the figures of a finished layout from the flow's reports and metrics.
 
-Usage: pnr_figures.py REPORTS_DIR [--check]
+Usage: pnr_figures.py REPORTS_DIR LOGS_DIR [--check]
 
 Exits 1 on a missing report or section or a line that does not parse, and
 with --check also on negative slack, an unrouted net or a rule violation.
 """
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -33,9 +34,10 @@ def read(reports, name):
 
 
 def main():
-    if len(sys.argv) not in (2, 3) or sys.argv[2:] not in ([], ["--check"]):
-        fail("usage: pnr_figures.py REPORTS_DIR [--check]")
+    if len(sys.argv) not in (3, 4) or sys.argv[3:] not in ([], ["--check"]):
+        fail("usage: pnr_figures.py REPORTS_DIR LOGS_DIR [--check]")
     reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
     figures = {}
 
     # slack, cells and wiring from the final hook
@@ -75,9 +77,23 @@ def main():
             fail(f"5_route_drc.rpt: cannot parse {line!r}")
     figures["drc_violations"] = sum(line.strip().startswith("violation type:") for line in drc)
 
+    # hold buffers put in by the repairs of all steps
+    metrics = sorted(logs.glob("*.json"))
+    if not metrics:
+        fail(f"no metrics in {logs}")
+    figures["hold_buffers"] = 0
+    for path in metrics:
+        try:
+            values = json.loads(path.read_text())
+        except ValueError:
+            fail(f"{path.name}: cannot parse")
+        for key, value in values.items():
+            if key.endswith("__design__instance__count__hold_buffer"):
+                figures["hold_buffers"] += int(value)
+
     order = ["setup_ws_wc_ps", "setup_tns_wc_ps", "hold_ws_bc_ps", "hold_tns_bc_ps",
              "setup_ws_bc_ps", "setup_tns_bc_ps", "hold_ws_wc_ps", "hold_tns_wc_ps",
-             "cells", "macros", "cell_area_um2", "core_area_um2", "utilization",
+             "hold_buffers", "cells", "macros", "cell_area_um2", "core_area_um2", "utilization",
              "drc_violations", "antenna_violations", "unrouted_nets",
              "slew_violations", "cap_violations", "fanout_violations"]
     for name in order:
