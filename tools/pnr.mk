@@ -43,7 +43,7 @@ pnr: $(SYNTH_DIR)/kc_chol.v
 
 # figures of the last run; fails on a missing report, negative slack, an unrouted net or a DRC violation
 pnr-figures:
-	@python3 syn/pnr_figures.py $(PNR_REPORTS) --check > $(PNR_DIR)/figures.txt; \
+	@python3 syn/pnr_figures.py $(PNR_REPORTS) $(PNR_LOGS) --check > $(PNR_DIR)/figures.txt; \
 	  status=$$?; \
 	  sed -n 's/^run_s \(.*\)/FIGURE run_s \1/p' $(PNR_DIR)/run.txt >> $(PNR_DIR)/figures.txt; \
 	  sed -n 's/.*Maximum resident set size (kbytes): \(.*\)/FIGURE peak_memory_kb \1/p' $(PNR_DIR)/time.txt >> $(PNR_DIR)/figures.txt; \
