@@ -26,7 +26,7 @@ module kc_dot_unit
   localparam int unsigned PartSumW = PartW + $clog2(HalfLanes);
 
   logic [Stages-1:0] valid_q;
-  logic [Stages-2:0] dual_q;
+  logic [Stages-3:0] dual_q;
   logic [NumLanes-1:0][ElemW-1:0] row_q;
   logic [NumLanes-1:0][ElemW-1:0] bcast_q;
   logic signed [PartW-1:0] prod_low_d[NumLanes];
@@ -37,8 +37,8 @@ module kc_dot_unit
   logic signed [PartSumW-1:0] part_high_d[Halves];
   logic signed [PartSumW-1:0] part_low_q[Halves];
   logic signed [PartSumW-1:0] part_high_q[Halves];
-  logic signed [PartSumW-1:0] join_low;
-  logic signed [PartSumW-1:0] join_high;
+  logic signed [PartSumW-1:0] join_low_q;
+  logic signed [PartSumW-1:0] join_high_q;
   logic signed [SumW-1:0] sum_lo_q;
   logic signed [SumW-1:0] sum_hi_q;
 
@@ -90,23 +90,23 @@ module kc_dot_unit
     end
   end
 
+  // Half 0's share of a 16-lane dot is selected one stage early and registered, so the
+  // four-operand sum of the last stage does not wait on a select that drives about 50 pins.
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       part_low_q  <= part_low_d;
       part_high_q <= part_high_d;
-      dual_q[2]   <= dual_q[1];
+      join_low_q  <= dual_q[1] ? part_low_d[0] : '0;
+      join_high_q <= dual_q[1] ? part_high_d[0] : '0;
     end
   end
 
   // join halves for a 16-lane dot
-  assign join_low  = dual_q[2] ? part_low_q[0] : '0;
-  assign join_high = dual_q[2] ? part_high_q[0] : '0;
-
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       sum_lo_q <= (SumW'(part_high_q[0]) <<< LowW) + SumW'(part_low_q[0]);
       sum_hi_q <= (SumW'(part_high_q[1]) <<< LowW) + SumW'(part_low_q[1]) +
-          (SumW'(join_high) <<< LowW) + SumW'(join_low);
+          (SumW'(join_high_q) <<< LowW) + SumW'(join_low_q);
     end
   end
 
