@@ -336,7 +336,7 @@ module kc_dot_array
         .valid_i   (scale_valid_q[0]),
         .residual_i(res_rd[row]),
         .shift_i   (window_shift),
-        .recip_i   (scale_q[1].recip),
+        .recip_i   (scale_q[0].recip),
         .value_o   (lane_value[row]),
         .sat_o     (lane_sat[row])
     );

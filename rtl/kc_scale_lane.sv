@@ -10,7 +10,6 @@ module kc_scale_lane
     input  logic                        valid_i,
     input  logic signed [     AccW-1:0] residual_i,
     input  logic signed [ShiftAmtW-1:0] shift_i,
-    // recip_i belongs to the command one cycle behind residual_i
     input  logic        [   RecipW-1:0] recip_i,
     output logic signed [    ElemW-1:0] value_o,
     output logic                        sat_o
@@ -24,6 +23,9 @@ module kc_scale_lane
   localparam logic signed [ProdW-1:0] RoundHalf = ProdW'(1) <<< (DropBits - 1);
 
   logic valid_q;
+  // Every lane keeps its own copy of the reciprocal, because one register broadcast to all 16
+  // multipliers misses timing. The copies are kept, or synthesis joins them back into one.
+  (* keep *) logic [RecipW-1:0] recip_q;
   logic signed [AmountW-1:0] amount_signed;
   logic [AmountW-2:0] amount;
   logic signed [WideW-1:0] wide;
@@ -62,6 +64,7 @@ module kc_scale_lane
     if (valid_i) begin
       window_q <= window_d;
       window_sat_q <= !wide_fits;
+      recip_q <= recip_i;
     end
   end
 
@@ -69,7 +72,7 @@ module kc_scale_lane
   // rounded value needs no adder after the register
   always_ff @(posedge clk_i) begin
     if (valid_q) begin
-      prod_q <= window_q * $signed({1'b0, recip_i}) + RoundHalf;
+      prod_q <= window_q * $signed({1'b0, recip_q}) + RoundHalf;
       window_sat_prod_q <= window_sat_q;
     end
   end
