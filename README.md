@@ -215,10 +215,10 @@ unless a count is named.
 | Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
 | Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
-| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack | +63.3 ps (the tool's layout estimate +24 ps), 640,994 cells, 98,435 um2 | `make synth` |
-| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack | +49.2 ps (the tool's layout estimate +50 ps), 576,545 cells, 89,282 um2 | `make synth DOTS=4` |
+| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +18.7 ps (the tool's layout estimate +55 ps), 645,519 cells, 98,911 um2 | `make synth` |
+| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +39.7 ps (the tool's layout estimate +43 ps), 579,530 cells, 89,573 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
-| Equivalence of the routed release netlist with its layout input | proved | proved, 671,278 cells, 29 s | `make equiv-layout` |
+| Equivalence of the routed release netlist with its layout input | proved | proved, 655,752 cells, 96 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
 ### QR engine
@@ -248,28 +248,37 @@ the routing configuration with four dot units (`make pnr DOTS=4`), with 16
 slots and every other resource as shipped. The OpenROAD flow scripts take the
 synthesized netlist to GDS at 3.0 ns, with setup timed at the slow (WC)
 corner and hold at the fast (BC) corner, and with the two landing-buffer
-macros placed. The full eight-unit block was taken through the same flow
-from the same RTL and also reached GDS. The configuration is described in
-`syn/README.rst`.
+macros placed. The port delays are taken against a virtual clock that stands
+for the clock at the external registers and follows the arrival of the clock
+at the registers inside from the floorplan on. The configuration is
+described in `syn/README.rst`.
 
-Both layouts were made from the RTL of release 1.0. The changes since then
-(the shared register file and rings, the sequencer split into sub-units and
-the removal of the unreachable window refusals) leave the behaviour at the
-ports unchanged, but the layouts have not been made again from the current
-RTL.
+The four-unit layout was made from the current RTL with these constraints.
+The eight-unit layout is the one of release 1.0 and was not made again: it
+comes from the RTL of the release, with the port delays taken against the
+clock at its port. The earlier four-unit layout of release 1.0, made in the
+same way, needed about 21,900 hold buffers and met setup at WC with +229.7 ps
+and hold at BC with +20.8 ps.
 
-| Figure | Target | Four dot units (release) | Eight dot units |
+| Figure | Target | Four dot units (release), current RTL, virtual port clock | Eight dot units, release 1.0 RTL, ports against `clk_i`, not made again |
 | --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +229.7 ps, 0 | +94.9 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +20.8 ps, 0 | +18.8 ps, 0 |
-| Cells after synthesis | none stated | 577,421 | 642,388 |
-| Cells after routing (no fill or tap cells), macros | none stated | 671,278, 2 | 737,539, 2 |
-| Core area, utilization | none stated | 198,302 um2, 48.7% | 219,066 um2, 48.5% |
+| Setup worst slack, total negative slack, WC | no negative slack | +60.9 ps, 0 | +94.9 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +18.8 ps, 0 | +18.8 ps, 0 |
+| Setup worst slack, total negative slack, BC | no negative slack | +810.1 ps, 0 | not recorded |
+| Hold worst slack, total negative slack, WC | no negative slack | +52.9 ps, 0 | not recorded |
+| Hold buffers inserted by repair | none stated | 11,135 (7,495 after the clock tree, 3,640 after global route) | not recorded |
+| Cells after synthesis | none stated | 579,530 | 642,388 |
+| Cells after routing (no fill or tap cells), macros | none stated | 655,752, 2 | 737,539, 2 |
+| Core area, utilization | none stated | 199,072 um2, 48.0% | 219,066 um2, 48.5% |
 | Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 |
 | Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory on four cores | none stated | 17.4 min, 8.6 GB | 21.4 min, 9.4 GB |
+| Run time and peak memory on four cores | none stated | 45.2 min, 8.4 GB (machine shared with other jobs) | 21.4 min, 9.4 GB |
 
-Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`.
+Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`, the
+hold-buffer count as `hold_buffers`, and the cells after synthesis by `make
+synth DOTS=4` and `make synth`. The worst setup path at WC of the four-unit
+layout runs from `pwdata_i` through the register file to `prdata_o` without a
+register, and carries hold buffers (see "Known issues").
 
 ## Known issues
 
@@ -319,14 +328,18 @@ Cholesky engine:
   the 16 slots (4 with fewer dot units). The scheduler's unbounded proof runs
   on a package with 12 tags and 4 frames, and the full-size scheduler is
   proved to depth 10 only.
-- Input minimum delays of 50 ps are taken against an ideal clock, while the
-  clock arrives inside the block about 475 ps later, so hold repair adds
-  about 21,900 buffers at the inputs. The constraints do not yet model the
-  clock latency at the external registers. A trial layout of the release
-  RTL with the port delays on a virtual clock that follows the clock tree
-  needed 11,329 hold buffers and met setup (+307.8 ps) and hold (+17.4 ps),
-  but the same constraints moved the synthesis estimate of the eight-unit
-  block 5 ps past the clock, so they were not adopted.
+- The port delays are taken against the virtual clock `clk_io`, which the
+  router aligns with the arrival of `clk_i` at the registers. The clock
+  reaches the registers of the block over a spread of about 340 ps, and
+  `clk_io` takes one early and one late latency for the whole block (348 and
+  691 ps in the routed release constraints). Hold from an input port is
+  therefore checked against the earliest arrival, and a path straight from
+  an input port to an output port against the earliest arrival at its start
+  and the latest at its end. Hold repair still inserts 11,135 buffers in the
+  release layout (about 21,900 with the ports against `clk_i`), and the APB
+  path from `pwdata_i` to `prdata_o`, which has no register, carries some of
+  them and sets the worst setup slack at WC (+60.9 ps). The eight-unit
+  layout has not been made with these constraints.
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
