@@ -77,7 +77,9 @@ def main():
             fail(f"5_route_drc.rpt: cannot parse {line!r}")
     figures["drc_violations"] = sum(line.strip().startswith("violation type:") for line in drc)
 
-    # hold buffers put in by the repairs of all steps
+    # hold buffers of all steps
+    # A step writes the metric again after each hold pass, and json keeps the last value of a
+    # repeated key, which is the count of the step's hold buffers still in place at its end.
     metrics = sorted(logs.glob("*.json"))
     if not metrics:
         fail(f"no metrics in {logs}")
