@@ -221,6 +221,12 @@ unless a count is named.
 | Equivalence of the routed release netlist with its layout input | proved | proved, 655,752 cells, 96 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
+The dot units and the scale lanes gained a pipeline register each after the
+soak, coverage, mutant and square-root rows were measured, and those rows
+were not measured again. Of the mutants, the eight rows in the changed files
+were run again and every one was killed. No formal proof reads those files.
+Every other row above comes from the current RTL.
+
 ### QR engine
 
 | Figure | Target | Measured | Make target |
@@ -253,31 +259,30 @@ for the clock at the external registers and follows the arrival of the clock
 at the registers inside from the floorplan on. The configuration is
 described in `syn/README.rst`.
 
-The four-unit layout was made from the current RTL with these constraints.
-The eight-unit layout is the one of release 1.0 and was not made again: it
-comes from the RTL of the release, with the port delays taken against the
-clock at its port. The earlier four-unit layout of release 1.0, made in the
-same way, needed about 21,900 hold buffers and met setup at WC with +229.7 ps
-and hold at BC with +20.8 ps.
+Both layouts were made from the current RTL with these constraints. The
+layouts of release 1.0, made from the RTL of the release with the port
+delays taken against the clock at its port, needed about 21,900 hold buffers
+with four units and met setup at WC with +229.7 ps (four units) and +94.9 ps
+(eight).
 
-| Figure | Target | Four dot units (release), current RTL, virtual port clock | Eight dot units, release 1.0 RTL, ports against `clk_i`, not made again |
+| Figure | Target | Four dot units (release), current RTL, virtual port clock | Eight dot units, current RTL, virtual port clock |
 | --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +60.9 ps, 0 | +94.9 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +18.8 ps, 0 | +18.8 ps, 0 |
-| Setup worst slack, total negative slack, BC | no negative slack | +810.1 ps, 0 | not recorded |
-| Hold worst slack, total negative slack, WC | no negative slack | +52.9 ps, 0 | not recorded |
-| Hold buffers inserted by repair | none stated | 11,135 (7,495 after the clock tree, 3,640 after global route) | not recorded |
-| Cells after synthesis | none stated | 579,530 | 642,388 |
-| Cells after routing (no fill or tap cells), macros | none stated | 655,752, 2 | 737,539, 2 |
-| Core area, utilization | none stated | 199,072 um2, 48.0% | 219,066 um2, 48.5% |
+| Setup worst slack, total negative slack, WC | no negative slack | +60.9 ps, 0 | +126.9 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +18.8 ps, 0 | +18.2 ps, 0 |
+| Setup worst slack, total negative slack, BC | no negative slack | +810.1 ps, 0 | +825.9 ps, 0 |
+| Hold worst slack, total negative slack, WC | no negative slack | +52.9 ps, 0 | +51.0 ps, 0 |
+| Hold buffers left by repair | none stated | 11,135 (7,495 at the clock tree step, 3,640 at global route) | 15,372 (8,767 and 6,605) |
+| Cells after synthesis | none stated | 579,530 | 645,519 |
+| Cells after routing (no fill or tap cells), macros | none stated | 655,752, 2 | 733,047, 2 |
+| Core area, utilization | none stated | 199,072 um2, 48.0% | 219,800 um2, 48.3% |
 | Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 |
 | Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory on four cores | none stated | 45.2 min, 8.4 GB (machine shared with other jobs) | 21.4 min, 9.4 GB |
+| Run time and peak memory on four cores, machine shared with other jobs | none stated | 45.2 min, 8.4 GB | 29.6 min, 9.4 GB |
 
 Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`, the
 hold-buffer count as `hold_buffers`, and the cells after synthesis by `make
-synth DOTS=4` and `make synth`. The worst setup path at WC of the four-unit
-layout runs from `pwdata_i` through the register file to `prdata_o` without a
+synth DOTS=4` and `make synth`. In both layouts the worst setup path at WC
+runs from `pwdata_i` through the register file to `prdata_o` without a
 register, and carries hold buffers (see "Known issues").
 
 ## Known issues
@@ -330,16 +335,17 @@ Cholesky engine:
   proved to depth 10 only.
 - The port delays are taken against the virtual clock `clk_io`, which the
   router aligns with the arrival of `clk_i` at the registers. The clock
-  reaches the registers of the block over a spread of about 340 ps, and
+  reaches the registers of the block over a spread of about 350 ps, and
   `clk_io` takes one early and one late latency for the whole block (348 and
-  691 ps in the routed release constraints). Hold from an input port is
-  therefore checked against the earliest arrival, and a path straight from
-  an input port to an output port against the earliest arrival at its start
-  and the latest at its end. Hold repair still inserts 11,135 buffers in the
-  release layout (about 21,900 with the ports against `clk_i`), and the APB
-  path from `pwdata_i` to `prdata_o`, which has no register, carries some of
-  them and sets the worst setup slack at WC (+60.9 ps). The eight-unit
-  layout has not been made with these constraints.
+  691 ps in the routed constraints of the release layout, 397 and 760 ps
+  with eight units). Hold from an input port is therefore checked against
+  the earliest arrival, and a path straight from an input port to an output
+  port against the earliest arrival at its start and the latest at its end.
+  Hold repair still leaves 11,135 buffers in the release layout (about
+  21,900 with the ports against `clk_i`) and 15,372 with eight units. The
+  APB path from `pwdata_i` to `prdata_o`, which has no register, carries
+  some of them and sets the worst setup slack at WC in both layouts (+60.9
+  and +126.9 ps).
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
