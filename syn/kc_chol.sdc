@@ -6,10 +6,10 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # The flops that launch and capture at the ports hang as deep in the system's clock
 # tree as those inside the block, so the port delays are taken from the virtual clock
-# clk_io and not from the edge at clk_i. It carries no latency here. Synthesis and
-# layout give it the arrival of clk_i at the registers (about 475 ps in the release
-# layout), because a fixed latency would be dropped once the clock tree is built.
-# Against the ideal clk_i the 50 ps input minimum delays cost about 21,900 hold buffers.
+# clk_io and not from the edge at clk_i. It carries no latency here, because a fixed
+# latency would be dropped once the clock tree is built. Synthesis and layout give it
+# the arrival of clk_i at the registers instead. Against the ideal clk_i, the 50 ps
+# input minimum delays cost about 21,900 hold buffers.
 create_clock -name clk_io -period $clk_period
 
 set clk [get_clocks clk_io]
