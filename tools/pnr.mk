@@ -14,10 +14,12 @@ PNR_LOGS = $(PNR_DIR)/logs/asap7/kc_chol/base
 PNR_NETLIST = $(PNR_RESULTS)/6_final.v
 
 # The netlist and constraints are copied in by hand and marked old with -o,
-# because the flow would otherwise synthesize the RTL itself.
+# because the flow would otherwise synthesize the RTL itself. pnr_clocks.tcl aligns the
+# virtual port clock with the clock tree from the floorplan on.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   OPENROAD_EXE=$$(command -v $(PNR_BIN)) NUM_CORES=$(PNR_CORES) \
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
   SYNTH_NETLIST_FILES=$(SYNTH_DIR)/kc_chol.v \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
@@ -41,7 +43,7 @@ pnr: $(SYNTH_DIR)/kc_chol.v
 
 # figures of the last run; fails on a missing report, negative slack, an unrouted net or a DRC violation
 pnr-figures:
-	@python3 syn/pnr_figures.py $(PNR_REPORTS) --check > $(PNR_DIR)/figures.txt; \
+	@python3 syn/pnr_figures.py $(PNR_REPORTS) $(PNR_LOGS) --check > $(PNR_DIR)/figures.txt; \
 	  status=$$?; \
 	  sed -n 's/^run_s \(.*\)/FIGURE run_s \1/p' $(PNR_DIR)/run.txt >> $(PNR_DIR)/figures.txt; \
 	  sed -n 's/.*Maximum resident set size (kbytes): \(.*\)/FIGURE peak_memory_kb \1/p' $(PNR_DIR)/time.txt >> $(PNR_DIR)/figures.txt; \
