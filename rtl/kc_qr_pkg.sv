@@ -30,6 +30,13 @@ package kc_qr_pkg;
   // n reciprocals, n back steps, n row beats and the x beat
   localparam int unsigned QrMaxJobIssues = (QrMaxRows + 3) * (QrMaxCols + 1);
 
+  // deficit round robin quantum, in issues per unit of weight
+  localparam int unsigned QrQuantumShift = 7;
+
+  // Issue cycles of one client between two job ends. No job ends in between, so every slot
+  // takes at most one job's issues.
+  localparam int unsigned QrIssuedW = $clog2(NumSlots * QrMaxJobIssues + 1);
+
   // number formats
   localparam int unsigned QrElemW = 28;
   localparam int unsigned QrCsW = 24;
@@ -266,7 +273,6 @@ package kc_qr_pkg;
   // slot finished, sequencer to scheduler
   typedef struct packed {
     logic [SlotW-1:0] slot;
-    logic [QrCostW-1:0] issues;
     logic rd_err;
     logic rank_def;
     logic [QrColW-1:0] fail_col;
@@ -274,6 +280,8 @@ package kc_qr_pkg;
     logic signed [QrRecExpW-1:0] r_exp;
     logic signed [QrRecExpW-1:0] x_exp;
     logic [QrOutW-1:0] residual;
+    // issue cycles each client received after the previous job end, up to this one
+    logic [NumClients-1:0][QrIssuedW-1:0] issued;
   } kc_qr_job_end_t;
 
   // rank check, sequencer to r store, answered in the next cycle

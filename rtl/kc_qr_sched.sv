@@ -39,7 +39,6 @@ module kc_qr_sched
   logic [NumClients-1:0][SlotCountW-1:0] slots_held_q;
   logic [NumSlots-1:0][QrTagW-1:0] slot_tag_q;
   logic [NumSlots-1:0][ClientW-1:0] slot_client_q;
-  logic [NumSlots-1:0][QrCostW-1:0] slot_cost_q;
 
   // slot released this cycle, offered again at once
   logic [NumSlots-1:0] slot_open;
@@ -101,29 +100,57 @@ module kc_qr_sched
     end
   end
 
-  // A job is charged the most issues it can take, and the unused ones are refunded at its end.
-  function automatic logic [QrCostW-1:0] most_issues(input logic [QrRowsW-1:0] rows,
-                                                     input logic [QrColsW-1:0] cols);
-    return (QrCostW'(rows) + QrCostW'(3)) * (QrCostW'(cols) + QrCostW'(1));
-  endfunction
-
   // queue heads
   logic [NumClients-1:0] good;
   logic [NumClients-1:0] work;
+  logic [NumClients-1:0] fits;
   logic [NumClients-1:0] ready;
   logic [NumClients-1:0] urgent;
-  logic [NumClients-1:0][QrCostW-1:0] cost;
+  logic [NumClients-1:0] refused;
   logic [NumClients-1:0][WeightW-1:0] weight;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      good[c]   = (desc_i[c].pre_status == StDone);
-      // a refused head is charged 1, because its rows and cols can be anything
-      cost[c]   = good[c] ? most_issues(desc_i[c].rows, desc_i[c].cols) : QrCostW'(1);
-      work[c]   = desc_valid_i[c] && cfg_i[c].enable && !cfg_i[c].halted;
-      ready[c]  = work[c] && tag_ok[c] && (!good[c] || slot_ok[c]);
+      good[c] = (desc_i[c].pre_status == StDone);
+      work[c] = desc_valid_i[c] && cfg_i[c].enable && !cfg_i[c].halted;
+      fits[c] = work[c] && tag_ok[c] && (!good[c] || slot_ok[c]);
+      refused[c] = !good[c];
+      weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
+    end
+  end
+
+  // slot shares by weight among the clients with work or slots
+  localparam int unsigned WeightSumW = $clog2(NumClients * ((1 << WeightW) - 1) + 1);
+  localparam int unsigned ShareW = SlotCountW + WeightSumW;
+
+  logic [NumClients-1:0] holding;
+  logic [NumClients-1:0] within_share;
+  logic [NumClients-1:0] over_share;
+  logic [WeightSumW-1:0] active_weight;
+
+  always_comb begin
+    active_weight = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      holding[c] = !slotless[c];
+      if (work[c] || holding[c]) active_weight = active_weight + WeightSumW'(weight[c]);
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      logic [ShareW-1:0] held;
+      logic [ShareW-1:0] share;
+      held = ShareW'(slots_held_q[c]) * ShareW'(active_weight);
+      share = ShareW'(NumSlots) * ShareW'(weight[c]);
+      within_share[c] = (held <= share);
+      over_share[c] = (held >= share + ShareW'(2 * active_weight));
+    end
+  end
+
+  // a client two slots above its share takes another only when no other client can
+  always_comb begin
+    logic [NumClients-1:0] others;
+    others = fits & ~(good & over_share);
+    for (int c = 0; c < NumClients; c++) begin
+      ready[c]  = fits[c] && (!good[c] || !over_share[c] || (others == '0));
       urgent[c] = ready[c] && (slots_held_q[c] < SlotCountW'(GuaranteedSlots));
-      weight[c] = cfg_i[c].weight;
     end
   end
 
@@ -133,19 +160,21 @@ module kc_qr_sched
   kc_qr_job_desc_t winner_desc;
   logic winner_good;
   logic take_slot;
-  logic [NumClients-1:0] refund_valid_q;
-  logic [QrCostW-1:0] refund_q;
+  logic used_valid_q;
+  logic [NumClients-1:0][QrIssuedW-1:0] used_q;
 
   kc_qr_sched_drr u_drr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .weight_i      (weight),
       .work_i        (work),
+      .holding_i     (holding),
       .ready_i       (ready),
       .urgent_i      (urgent),
-      .cost_i        (cost),
-      .refund_valid_i(refund_valid_q),
-      .refund_i      (refund_q),
+      .within_share_i(within_share),
+      .refused_i     (refused),
+      .used_valid_i  (used_valid_q),
+      .used_i        (used_q),
       .grant_valid_o (dispatch),
       .grant_client_o(winner)
   );
@@ -246,7 +275,6 @@ module kc_qr_sched
       free_slots_q <= SlotCountW'(NumSlots);
       slot_tag_q <= '0;
       slot_client_q <= '0;
-      slot_cost_q <= '0;
     end else begin
       if (release_valid) tag_free_q[release_tag] <= 1'b1;
       if (dispatch) tag_free_q[new_tag] <= 1'b0;
@@ -257,7 +285,6 @@ module kc_qr_sched
         slot_free_q[new_slot] <= 1'b0;
         slot_tag_q[new_slot] <= new_tag;
         slot_client_q[new_slot] <= winner;
-        slot_cost_q[new_slot] <= cost[winner];
       end
       free_slots_q <= open_count - SlotCountW'(take_slot);
     end
@@ -280,14 +307,14 @@ module kc_qr_sched
     slot_returned[end_client] = job_end_valid_i;
   end
 
-  // unused issues of an ended job, returned to its client in the next cycle
+  // issue cycles reported with a job end, charged in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refund_valid_q <= '0;
-      refund_q       <= '0;
+      used_valid_q <= 1'b0;
+      used_q <= '0;
     end else begin
-      refund_valid_q <= slot_returned;
-      if (job_end_valid_i) refund_q <= slot_cost_q[job_end_i.slot] - job_end_i.issues;
+      used_valid_q <= job_end_valid_i;
+      if (job_end_valid_i) used_q <= job_end_i.issued;
     end
   end
 
@@ -404,6 +431,27 @@ module kc_qr_sched
       ((rec_req_o.ring_idx == chk_last_idx_q[rec_req_o.client] + RingIdxW'(1)) &&
        (rec_req_o.word0.phase == chk_last_phase_q[rec_req_o.client])) ||
       ((rec_req_o.ring_idx == '0) && (rec_req_o.word0.phase != chk_last_phase_q[rec_req_o.client]));
+
+  // cycles since the last job end, which bound the issue cycles its successor reports
+  localparam int unsigned ChkCycleW = 16;
+  logic [ChkCycleW-1:0] chk_since_end_q;
+  logic [ChkCycleW+1:0] chk_reported;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_since_end_q <= '0;
+    end else if (job_end_valid_i) begin
+      chk_since_end_q <= ChkCycleW'(1);
+    end else if (chk_since_end_q != '1) begin
+      chk_since_end_q <= chk_since_end_q + ChkCycleW'(1);
+    end
+  end
+
+  always_comb begin
+    chk_reported = '0;
+    for (int c = 0; c < NumClients; c++)
+    chk_reported = chk_reported + (ChkCycleW + 2)'(job_end_i.issued[c]);
+  end
 `endif
 
   // dispatch
@@ -412,7 +460,6 @@ module kc_qr_sched
   `KC_ASSERT(dispatch_enabled_a, dispatch |-> cfg_i[winner].enable && !cfg_i[winner].halted)
   `KC_ASSERT(dispatch_tag_free_a, dispatch |-> tag_free_q[new_tag])
   `KC_ASSERT(dispatch_slot_open_a, take_slot |-> slot_open[new_slot])
-  `KC_ASSERT(dispatch_cost_a, take_slot |-> cost[winner] <= QrCostW'(QrMaxJobIssues))
   `KC_ASSERT(bind_slot_held_a, bind_valid_o |-> !slot_free_q[bind_o.slot])
   `KC_ASSERT(bind_tag_held_a, bind_valid_o |-> !tag_free_q[bind_o.tag])
 
@@ -424,7 +471,6 @@ module kc_qr_sched
 
   // events from other units
   `KC_ASSERT(job_end_bound_a, job_end_valid_i |-> !slot_free_q[job_end_i.slot])
-  `KC_ASSERT(job_end_issues_a, job_end_valid_i |-> job_end_i.issues <= slot_cost_q[job_end_i.slot])
   `KC_ASSERT(release_held_a, release_valid |-> !tag_free_q[release_tag])
   `KC_ASSERT_KNOWN(job_end_valid_known_a, job_end_valid_i)
   `KC_ASSERT_KNOWN(wr_done_valid_known_a, wr_done_valid_i)
@@ -456,7 +502,17 @@ module kc_qr_sched
 
   // records in ring order per client
   `KC_ASSERT(ring_order_a, release_valid && chk_last_known_q[rec_req_o.client] |-> chk_ring_next)
+
+  // at most one issue cycle per cycle is reported
+  `KC_ASSERT(
+      issued_per_cycle_a,
+      job_end_valid_i && (chk_since_end_q != '1) |-> chk_reported <= (ChkCycleW + 2)'(chk_since_end_q))
 `endif
+
+  // slot shares
+  `KC_ASSERT(over_share_last_a,
+             take_slot && over_share[winner] |-> (fits & ~(good & over_share)) == '0)
+  `KC_ASSERT(share_counts_a, (within_share & over_share) == '0)
 
   `KC_COVER(slot_reuse_next_cycle_c, bind_valid_o && $past(job_end_valid_i)
             && (bind_o.slot == $past(job_end_i.slot)))
@@ -468,5 +524,8 @@ module kc_qr_sched
   `KC_COVER(early_dispatch_c, dispatch && !winner_good)
   `KC_COVER(urgent_dispatch_c, dispatch && (urgent != '0))
   `KC_COVER(dispatch_then_disable_c, $past(dispatch) && !cfg_i[$past(winner)].enable)
+  `KC_COVER(over_share_wait_c, (fits & good & over_share & ~ready) != '0)
+  `KC_COVER(over_share_dispatch_c, take_slot && over_share[winner])
+  `KC_COVER(holding_without_work_c, (holding & ~work & enabled) != '0)
 
 endmodule

@@ -87,6 +87,8 @@ module kc_qr_seq
   logic [SlotW-1:0] rank_ans_slot_q;
   logic end_valid_q;
   kc_qr_job_end_t end_q;
+  logic [NumClients-1:0][QrIssuedW-1:0] issued_q;
+  logic [NumClients-1:0][QrIssuedW-1:0] issued_now;
   logic wb_stage, done_stage;
 
   for (genvar client = 0; client < NumClients; client++) begin : g_weight
@@ -171,6 +173,14 @@ module kc_qr_seq
   assign rank_sel = first_slot(rank_want);
   assign end_sel  = first_slot(end_want);
 
+  // issue cycles per client, handed to the scheduler with the next job end
+  always_comb begin
+    for (int client = 0; client < NumClients; client++) begin
+      issued_now[client] = issued_q[client] +
+          QrIssuedW'(issue_ok && (slot_client[grant_slot] == ClientW'(client)));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
@@ -179,6 +189,7 @@ module kc_qr_seq
       rank_valid_q <= 1'b0;
       rank_ans_valid_q <= 1'b0;
       end_valid_q <= 1'b0;
+      issued_q <= '0;
     end else begin
       issue_valid_q <= issue_ok;
       pipe_valid_q <= {pipe_valid_q[PipeDepth-1:1], issue_valid_q};
@@ -188,6 +199,7 @@ module kc_qr_seq
       rank_valid_q <= (rank_want != '0);
       rank_ans_valid_q <= rank_valid_q;
       end_valid_q <= (end_want != '0);
+      issued_q <= (end_want != '0) ? '0 : issued_now;
     end
   end
 
@@ -200,6 +212,7 @@ module kc_qr_seq
     rank_q <= slot_rank_req[slot_index(rank_sel)];
     rank_ans_slot_q <= rank_q.slot;
     end_q <= slot_end[slot_index(end_sel)];
+    end_q.issued <= issued_now;
   end
 
   assign issue_valid_o = issue_valid_q;
@@ -222,6 +235,12 @@ module kc_qr_seq
   `KC_ASSERT(seq_credit_return_a, wb_credit_i |-> (credit_q != CreditW'(QrWbCredits)))
   `KC_ASSERT(seq_credit_used_a, issue_ok && wb_op(slot_issue[grant_slot].op) |-> credit_q != '0)
   `KC_ASSERT(seq_err_stops_a, grant_valid && err_now[grant_slot] |=> !issue_valid_o)
+
+  // issue counts of the job end reports, which never wrap
+  for (genvar client = 0; client < NumClients; client++) begin : g_issued_check
+    `KC_ASSERT(seq_issued_range_a, issued_q[client] != '1)
+  end
+  `KC_ASSERT(seq_issued_sent_a, job_end_valid_o |-> $past(issued_now) == job_end_o.issued)
 
   // datapath write-backs against the issue pipe
   `KC_ASSERT(seq_ctx_wb_align_a, ctx_wb_valid_i == wb_stage)

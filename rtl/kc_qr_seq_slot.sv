@@ -86,7 +86,6 @@ module kc_qr_seq_slot
 
   // progress
   logic [CountW-1:0] count_q;
-  logic [QrCostW-1:0] issues_q;
   logic rd_err_q, rd_err_d;
   logic rd_done_q, rd_done_d;
   logic rank_sent_q, rank_sent_d;
@@ -230,7 +229,6 @@ module kc_qr_seq_slot
   always_comb begin
     end_o = '0;
     end_o.slot = SlotId;
-    end_o.issues = issues_q;
     end_o.rd_err = 1'b1;
     if (!rd_err_q) begin
       end_o.rd_err = 1'b0;
@@ -329,7 +327,6 @@ module kc_qr_seq_slot
     if (!rst_ni) begin
       phase_q      <= PhIdle;
       count_q      <= '0;
-      issues_q     <= '0;
       rd_err_q     <= 1'b0;
       rd_done_q    <= 1'b0;
       rank_sent_q  <= 1'b0;
@@ -351,7 +348,6 @@ module kc_qr_seq_slot
     end else begin
       phase_q      <= phase_d;
       count_q      <= count_q + CountW'(grant_i) - CountW'(done_i);
-      issues_q     <= bind_hit ? '0 : issues_q + QrCostW'(grant_i);
       rd_err_q     <= rd_err_d;
       rd_done_q    <= rd_done_d;
       rank_sent_q  <= rank_sent_d;
@@ -387,6 +383,16 @@ module kc_qr_seq_slot
     if (beat_hit && (beat_i.index == QrColsW'(QrMaxCols))) x_shift_q <= beat_i.x_shift;
   end
 
+`ifndef SYNTHESIS
+  // issues of the job, whose bound sizes the issue counts of the job end reports
+  logic [QrCostW-1:0] chk_issues_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chk_issues_q <= '0;
+    else chk_issues_q <= bind_hit ? '0 : chk_issues_q + QrCostW'(grant_i);
+  end
+`endif
+
   // inputs of this slot
   `KC_ASSERT(slot_bind_free_a, bind_hit |-> (phase_q == PhIdle) && !end_sel_i)
   `KC_ASSERT(
@@ -407,7 +413,7 @@ module kc_qr_seq_slot
   `KC_ASSERT(slot_grant_cand_a, grant_i |-> cand_o && bound_o)
   `KC_ASSERT(slot_count_range_a, count_q <= CountW'(QrDoneAt))
   `KC_ASSERT(slot_issues_range_a,
-             bound_o |-> int'(issues_q) <= (int'(rows_q) + 3) * (int'(cols_q) + 1))
+             bound_o |-> int'(chk_issues_q) <= (int'(rows_q) + 3) * (int'(cols_q) + 1))
   `KC_ASSERT(slot_done_flight_a, done_i |-> count_q != '0)
   `KC_ASSERT(slot_row_not_busy_a,
              grant_i && (issue_o.op == QrWbRow || issue_o.op == QrBack) |-> !busy[issue_o.col])

@@ -25,6 +25,7 @@ module tb_kc_qr_sched;
     longint written_at;
     bit write_err;
     int issues;
+    int issued;
     kc_qr_job_end_t result;
   } job_t;
 
@@ -42,6 +43,7 @@ module tb_kc_qr_sched;
     int ready_percent;
     int gap_percent;
     int toggle_percent;
+    int issue_percent;
     bit usage_by_client;
   } knobs_t;
 
@@ -105,10 +107,25 @@ module tb_kc_qr_sched;
   int slots_held[NumClients];
   int pending_bind;
 
+  // issue cycles handed out by the sequencer model since the last job end
+  int issued_since_end[NumClients];
+
+  // deficit round robin as the scheduler keeps it
+  localparam int Quantum = 1 << QrQuantumShift;
+  localparam int DebtLimit = -(2 * 15 * Quantum + NumSlots * QrMaxJobIssues);
+  longint deficit[NumClients];
+  int rr_last;
+  bit used_valid;
+  int used[NumClients];
+  int refills = 0;
+  int share_first = 0;
+  int over_share_waits = 0;
+  int kept_credit = 0;
+
   // results
   int dispatched[NumClients];
   int records[NumClients];
-  longint cost_served[NumClients];
+  longint issues_served[NumClients];
   int errors = 0;
   int early_jobs = 0;
   int write_first = 0;
@@ -154,18 +171,21 @@ module tb_kc_qr_sched;
     return d;
   endfunction
 
-  // charge at dispatch, the most issues an m x n job can take
+  // the most issues an m x n job can take
   function automatic int cost_of(kc_qr_job_desc_t d);
     return (d.pre_status == StDone) ? (int'(d.rows) + 3) * (int'(d.cols) + 1) : 1;
   endfunction
 
-  // Issues the job will report at its end. In the share phase client c uses 4 - c quarters of its
-  // charge, so the shares hold only if the unused issues are refunded. The lightest users have the
-  // lowest weights, which keeps the two-slot guarantee below their shares.
+  // Issues the job can take at most. In the share phase the jobs of client c are 4 - c quarters of
+  // their size, so a share counted in jobs or in charges at dispatch would be wrong.
   function automatic int issues_of(kc_qr_job_desc_t d, int client);
     if (d.pre_status != StDone) return 0;
     if (knobs.usage_by_client) return cost_of(d) * (NumClients - client) / NumClients;
     return $urandom_range(cost_of(d));
+  endfunction
+
+  function automatic int weight_of(int client);
+    return (cfg[client].weight == '0) ? 1 : int'(cfg[client].weight);
   endfunction
 
   // resource rules from the client's point of view
@@ -251,7 +271,6 @@ module tb_kc_qr_sched;
     kc_qr_job_end_t r;
     r = '0;
     r.slot = SlotW'(jobs[index].slot);
-    r.issues = QrCostW'(jobs[index].issues);
     r.fail_col = QrColW'($urandom());
     r.sat = $urandom_range(1);
     r.r_exp = QrRecExpW'($urandom());
@@ -274,6 +293,8 @@ module tb_kc_qr_sched;
       int winner;
       bit any_ready;
       bit urgent_left;
+      bit refill;
+      bit active[NumClients];
 
       // state as the scheduler saw it in this cycle
       free_slots = NumSlots;
@@ -345,6 +366,65 @@ module tb_kc_qr_sched;
       for (int c = 0; c < NumClients; c++) if (desc_pop[c]) winner = c;
       any_ready = 1'b0;
       for (int c = 0; c < NumClients; c++) if (can_dispatch(c, free_slots)) any_ready = 1'b1;
+
+      // Urgent clients go first, then clients in credit that hold no more than their slot share, then
+      // the rest in credit, in round robin. A client two slots above its share goes only when no other
+      // can.
+      begin
+        bit fits[NumClients];
+        bit good[NumClients];
+        logic [NumClients-1:0] in_share;
+        logic [NumClients-1:0] over;
+        logic [NumClients-1:0] ready;
+        bit others;
+        int weight_sum;
+        logic [NumClients-1:0] urgent, credit, pool;
+        weight_sum = 0;
+        for (int c = 0; c < NumClients; c++) begin
+          fits[c] = can_dispatch(c, free_slots);
+          good[c] = fits[c] && (desc[c].pre_status == StDone);
+          active[c] = (desc_valid[c] && cfg[c].enable && !cfg[c].halted) || (slots_held[c] > 0);
+          if (active[c]) weight_sum += weight_of(c);
+        end
+        others = 1'b0;
+        for (int c = 0; c < NumClients; c++) begin
+          in_share[c] = slots_held[c] * weight_sum <= NumSlots * weight_of(c);
+          over[c] = slots_held[c] * weight_sum >= NumSlots * weight_of(c) + 2 * weight_sum;
+          if (fits[c] && !(good[c] && over[c])) others = 1'b1;
+        end
+        for (int c = 0; c < NumClients; c++) begin
+          ready[c] = fits[c] && (!good[c] || !over[c] || !others);
+          urgent[c] = ready[c] && (slots_held[c] < GuaranteedSlots);
+          credit[c] = ready[c] && (deficit[c] > 0);
+          if (fits[c] && !ready[c]) over_share_waits++;
+        end
+        if (urgent != '0) pool = urgent;
+        else if ((credit & in_share) != '0) pool = credit & in_share;
+        else pool = credit;
+        refill = (pool == '0) && (ready != '0);
+        if (pool == '0) begin
+          if (winner >= 0) fail($sformatf("client %0d dispatched with no client in credit", winner));
+        end else begin
+          int expected;
+          expected = -1;
+          for (int k = 1; k <= NumClients && expected < 0; k++) begin
+            if (pool[(rr_last + k) % NumClients]) expected = (rr_last + k) % NumClients;
+          end
+          if (winner != expected)
+            fail($sformatf("client %0d dispatched, the round robin gives %0d of %b, deficits %p",
+                           winner, expected, pool, deficit));
+          if (urgent == '0 && pool != credit) share_first++;
+          rr_last = expected;
+        end
+        if (refill) begin
+          refills++;
+          for (int c = 0; c < NumClients; c++) begin
+            if (slots_held[c] > 0 && !(desc_valid[c] && cfg[c].enable && !cfg[c].halted) &&
+                deficit[c] > 0)
+              kept_credit++;
+          end
+        end
+      end
       if (winner >= 0) begin
         job_t job;
         if (!can_dispatch(winner, free_slots))
@@ -372,6 +452,7 @@ module tb_kc_qr_sched;
             written_at: 0,
             write_err: 0,
             issues: issues_of(desc[winner], winner),
+            issued: 0,
             result: '0
         };
         jobs.push_back(job);
@@ -380,7 +461,6 @@ module tb_kc_qr_sched;
         tags_held[winner]++;
         if (tags_held[winner] == QrMaxTagsPerClient) tag_limit_hits++;
         dispatched[winner]++;
-        if (measuring) cost_served[winner] += cost_of(job.desc);
         if (job.good) begin
           slots_held[winner]++;
           pending_bind = jobs.size() - 1;
@@ -412,9 +492,6 @@ module tb_kc_qr_sched;
       if (job_end_valid) begin
         int index;
         index = slot_job[job_end.slot];
-        if (measuring) begin
-          cost_served[jobs[index].client] -= cost_of(jobs[index].desc) - jobs[index].issues;
-        end
         jobs[index].ended = 1'b1;
         jobs[index].ended_at = cycle;
         jobs[index].result = job_end;
@@ -459,6 +536,25 @@ module tb_kc_qr_sched;
         end
       end
 
+      // deficits after this cycle: the issue cycles reported one cycle earlier are charged, then a
+      // refill tops up every client with work or slots, or a refused descriptor is charged one
+      for (int c = 0; c < NumClients; c++) begin
+        longint base;
+        longint quantum;
+        quantum = weight_of(c) * Quantum;
+        base = deficit[c] - (used_valid ? used[c] : 0);
+        if (base < DebtLimit) base = DebtLimit;
+        if (refill) begin
+          if (active[c]) base = (base + quantum > 2 * quantum) ? 2 * quantum : base + quantum;
+          else if (base > 0) base = 0;
+        end else if (winner == c && desc[c].pre_status != StDone && base > DebtLimit) begin
+          base--;
+        end
+        deficit[c] = base;
+      end
+      used_valid = job_end_valid;
+      for (int c = 0; c < NumClients; c++) used[c] = job_end_valid ? int'(job_end.issued[c]) : 0;
+
       last_end_slot = job_end_valid ? int'(job_end.slot) : -1;
       cycle <= cycle + 1;
     end
@@ -493,6 +589,31 @@ module tb_kc_qr_sched;
       job_end_valid = 1'b1;
       job_end = make_result(end_job);
       end_events.delete(index);
+    end
+
+    // the sequencer gives an issue cycle to a running job with issues left, and reports the count
+    // of each client with the next job end
+    if (rst_ni && $urandom_range(99) < knobs.issue_percent) begin
+      int running[$];
+      running.delete();
+      foreach (slot_job[s]) begin
+        if (slot_job[s] >= 0 && slot_job[s] != end_job &&
+            jobs[slot_job[s]].issued < jobs[slot_job[s]].issues)
+          running.push_back(slot_job[s]);
+      end
+      if (running.size() > 0) begin
+        int pick;
+        pick = running[$urandom_range(running.size() - 1)];
+        jobs[pick].issued++;
+        issued_since_end[jobs[pick].client]++;
+        if (measuring) issues_served[jobs[pick].client]++;
+      end
+    end
+    if (job_end_valid) begin
+      for (int c = 0; c < NumClients; c++) begin
+        job_end.issued[c] = QrIssuedW'(issued_since_end[c]);
+        issued_since_end[c] = 0;
+      end
     end
 
     // a write may finish before the end of its job
@@ -541,6 +662,13 @@ module tb_kc_qr_sched;
     foreach (slot_job[s]) slot_job[s] = -1;
     foreach (tag_job[t]) tag_job[t] = -1;
     pending_bind = -1;
+    for (int c = 0; c < NumClients; c++) begin
+      deficit[c] = 0;
+      used[c] = 0;
+      issued_since_end[c] = 0;
+    end
+    used_valid = 1'b0;
+    rr_last = NumClients - 1;
   endtask
 
   task automatic idle(int cycles);
@@ -595,6 +723,7 @@ module tb_kc_qr_sched;
         ready_percent: 70,
         gap_percent: 5,
         toggle_percent: 8,
+        issue_percent: 80,
         usage_by_client: 0
     };
     clear_model();
@@ -603,7 +732,7 @@ module tb_kc_qr_sched;
       next_phase[c] = 1'b1;
       feeding[c] = 1'b1;
       gap[c] = 1'b0;
-      cost_served[c] = 0;
+      issues_served[c] = 0;
     end
     enable = '1;
     halted = '0;
@@ -664,6 +793,7 @@ module tb_kc_qr_sched;
         ready_percent: 100,
         gap_percent: 0,
         toggle_percent: 0,
+        issue_percent: 100,
         usage_by_client: 1
     };
     weight <= {4'd1, 4'd1, 4'd2, 4'd4};
@@ -675,13 +805,13 @@ module tb_kc_qr_sched;
     begin
       longint total;
       total = 0;
-      for (int c = 0; c < NumClients; c++) total += cost_served[c];
+      for (int c = 0; c < NumClients; c++) total += issues_served[c];
       for (int c = 0; c < NumClients; c++) begin
         int expected;
         int got;
         expected = 1000 * int'(weight[c]) / 8;
-        got = int'(1000 * cost_served[c] / total);
-        $display("client %0d weight %0d: charged issue share %0d per mille, weight share %0d", c,
+        got = int'(1000 * issues_served[c] / total);
+        $display("client %0d weight %0d: issue share %0d per mille, weight share %0d", c,
                  weight[c], got, expected);
         if (got * 100 < expected * (100 - ShareTolerancePercent) ||
             got * 100 > expected * (100 + ShareTolerancePercent))
@@ -704,8 +834,13 @@ module tb_kc_qr_sched;
              tag_limit_hits, kept_slot_waits);
     $display("write ends with its job %0d times, slots bound the cycle after their job end %0d",
              write_with_end, quick_reuse);
+    $display("refills %0d, within-share grants first %0d, over-share waits %0d, credit kept %0d",
+             refills, share_first, over_share_waits, kept_credit);
     if (write_with_end == 0) fail("no write ended in the cycle of its job end");
     if (quick_reuse == 0) fail("no slot was bound in the cycle after its job end");
+    if (share_first == 0) fail("no client within its share went ahead of one in credit above it");
+    if (over_share_waits == 0) fail("no client two slots above its share was held back");
+    if (kept_credit == 0) fail("no client kept its credit at a refill with an empty queue");
     $display("testbench checks failed: %0d", errors);
     $finish;
   end

@@ -131,6 +131,8 @@ module tb_kc_qr_seq;
   int short_chains = 0;
   int min_chain = 1000;
   int issues = 0;
+  int issued_since_end[NumClients];
+  int shared_reports = 0;
   int rank_def_jobs = 0;
   int err_jobs = 0;
   int solved_jobs = 0;
@@ -431,6 +433,7 @@ module tb_kc_qr_seq;
       fail($sformatf("issue %s for unbound slot %0d", op.op.name(), slot));
       return;
     end
+    issued_since_end[job[slot].client]++;
     job[slot].issued++;
     if (job[slot].err_t >= 0 && cycle > job[slot].err_t) begin
       fail($sformatf("issue %s for slot %0d after its read error", op.op.name(), slot));
@@ -599,10 +602,20 @@ module tb_kc_qr_seq;
       return;
     end
     check(job[slot].rd_done_sent, "job end before the end of the reads");
-    check(int'(e.issues) == job[slot].issued, $sformatf(
-          "slot %0d reports %0d issues, %0d seen", slot, e.issues, job[slot].issued));
+    // every issue cycle up to this one is reported once, with the client that took it
+    begin
+      int clients_seen = 0;
+      for (int client = 0; client < NumClients; client++) begin
+        check(int'(e.issued[client]) == issued_since_end[client], $sformatf(
+              "job end of slot %0d reports %0d issues of client %0d, %0d seen", slot,
+              e.issued[client], client, issued_since_end[client]));
+        if (issued_since_end[client] != 0) clients_seen++;
+        issued_since_end[client] = 0;
+      end
+      if (clients_seen > 1) shared_reports++;
+    end
     check(job[slot].issued <= (job[slot].rows + 3) * (job[slot].cols + 1), $sformatf(
-          "slot %0d took %0d issues, more than its charge", slot, job[slot].issued));
+          "slot %0d took %0d issues, more than (m + 3)(n + 1)", slot, job[slot].issued));
     foreach (pending[n]) begin
       if (pending[n].slot == slot && pending[n].kind inside {EvCtxWb, EvExp, EvBack, EvBeat}) begin
         fail($sformatf("slot %0d released with %s in flight", slot, pending[n].kind.name()));
@@ -877,6 +890,8 @@ module tb_kc_qr_seq;
              jobs_ended, err_jobs, rank_def_jobs, solved_jobs, zero_rows);
     $display("issues %0d in %0d cycles, younger steps %0d, shortest chain %0d (%0d at 2 cycles)",
              issues, cycle, younger_steps, min_chain, short_chains);
+    $display("job ends reporting issues of more than one client %0d", shared_reports);
+    check(shared_reports > 0, "no job end reported the issues of several clients");
     if (errors == 0) $display("PASS: %0d checks", checks);
     else $error("FAIL: %0d errors in %0d checks", errors, checks);
     $finish;
