@@ -56,8 +56,9 @@ Units
        ``kc_qr_desc`` decodes the QR descriptor for the shared rings
    * - Job scheduler
      - ``kc_qr_sched``
-     - DRR by weight over the 16 slots charged in issues, two-slot
-       guarantee, two kept slots, job tags, ring-order records
+     - DRR by weight over the 16 slots charged with the issue cycles
+       received, slot shares, two-slot guarantee, two kept slots, job tags,
+       ring-order records
    * - DMA
      - ``kc_qr_dma``
      - read contexts, descriptor fetch, scan and column squares, landing
@@ -120,24 +121,47 @@ Scheduling
 ----------
 
 The scheduler dispatches by deficit round robin over the four clients, with
-a quantum of 512 issues per unit of weight. A job is charged at dispatch
-with the most issues it can take, ``(m + 3)(n + 1)``: every row takes a
-move and at most n steps, and the end of the problem takes the root, the
-exponent choice and at most n reciprocals, n back-substitution steps, n row
-beats and the x beat. The sequencer counts the operations it issues for
-each slot, also for a job that ends with a read error, and reports the
-count with the job end. In the next cycle the scheduler returns the
-difference between charge and count to the client's deficit, so a job
-costs its client the issue cycles it used. A descriptor refused before
-dispatch is charged one issue.
+a quantum of 128 issues per unit of weight, and a client pays for the issue
+cycles its jobs receive. The sequencer counts the issue cycles of each
+client and hands the four counts to the scheduler with every job end, each
+count covering the cycles after the previous job end. The scheduler
+subtracts them from the deficits in the next cycle. A descriptor refused
+before dispatch takes no slot and is charged one issue when it is popped.
+The counts arrive only with job ends, but a slot is freed only by a job end,
+so the deficits are current whenever a job can be bound. Between two job
+ends every slot runs at most one job of at most ``(m + 3)(n + 1)`` issues,
+which bounds a count to 16 x 603 and sets its width to 14 bits.
 
-The charge is counted in issues rather than m x n because the issues per
-unit of m x n grow as problems get smaller, and a client's issue share
-follows the time its slots hold work, so a client with small problems would
-take more than its weight. A job served under the two-slot guarantee is
-charged like any other, so the guarantee can drive a client's deficit below
-zero, down to a floor of one largest quantum plus one largest charge. A
-weight-1 client pays a job of more than 512 issues from two refills.
+A client is in credit while its deficit is above zero, and it is ready when
+it has a job at the head of its queue that the tag and slot rules allow.
+Ready clients are served in this order, in round robin within a group:
+
+#. clients that hold fewer than two slots (the two-slot guarantee)
+#. clients in credit that hold no more slots than their share
+#. the other clients in credit
+
+The share of client c is ``16 w_c / W``, where W sums the weights of the
+clients that have work or hold slots, and the test ``s_c W <= 16 w_c`` needs
+no divide. A client that holds two slots or more above its share is not
+ready while another client is. When a client is ready but none is in
+credit, every client with work or slots receives one quantum, up to two
+quanta, and a client with neither gives up its credit but keeps its debt.
+
+A client's issue share follows the slots it holds, because a slot issues at
+most about two operations per 24-cycle chain and the issue arbiter gives a
+cycle that one client cannot use to the others. A charge at dispatch would
+balance the work handed out rather than the cycles received, and a client
+whose slots issue slowly would run out of credit and lose slots. Charged as
+it is served, a client that lags keeps its credit and takes the next free
+slots. The share order keeps the slots close to the weights, so the
+deficits only correct the remainder, and the limit of two slots above the
+share bounds the overshoot before the counts of new jobs come back. A client
+whose queue is empty while it still holds slots, which happens when its
+ring waits on the record of an older job, keeps its credit and its quanta
+because its slots still take issue cycles. The two-quanta cap bounds the
+cycles such a client can make up. A client out of credit still receives
+the cycles of the slots it holds, so its deficit can fall below zero, down
+to a floor of two of the largest quanta plus 16 jobs of 603 issues.
 
 Issued operations
 -----------------
@@ -202,10 +226,11 @@ from I+21 of the ``QrMove`` or ``QrZeroRow`` that reads it, and a context
 is free once the sequencer has seen the write-back of its last operation,
 because a new row's move writes the context only at its own I+22.
 
-The record fields and the slot's issue count travel with the job end from
-the sequencer to the scheduler. The sequencer collects ``SAT`` per slot from the write-backs, the
-exponent result, the back-substitution steps and the formatted beats, and
-forms ``R_EXP = q - sh`` and ``X_EXP = qx - FX``.
+The record fields and the issue counts of the four clients travel with the
+job end from the sequencer to the scheduler. The sequencer collects ``SAT``
+per slot from the write-backs, the exponent result, the back-substitution
+steps and the formatted beats, and forms ``R_EXP = q - sh`` and
+``X_EXP = qx - FX``.
 
 Pipeline
 --------
@@ -253,7 +278,10 @@ moved into the free context.
 The issue arbiter ``kc_seq_arb`` picks one slot per cycle among the slots
 with an operation ready, weighted by client with the age rule of
 ``kc_chol``. Inside the slot the older context goes first, then the
-younger, then a move, then the operations of the end of the problem.
+younger, then a move, then the operations of the end of the problem. A
+cycle that no slot of a client can use goes to the other clients and is not
+given back in a later round. The scheduler makes up for it, because the
+client keeps the credit for that cycle and takes more slots.
 
 DMA and AXI
 -----------

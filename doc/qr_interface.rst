@@ -354,13 +354,21 @@ Scheduling and AXI traffic
 Job tags follow the rule of ``kc_chol`` (Kaposvar-CHOL interface
 specification, section "Scheduling and AXI traffic") with 32 tags, at most
 24 held by one client. Jobs run in 16 slots, and a client's share is
-counted in issue cycles. When a job is dispatched, its client's deficit is
-charged ``(m + 3)(n + 1)`` issues, the most that an m x n job can take, and
-the issues the job did not take are returned when it ends. A client with
-work that holds fewer than two slots is served first, and its jobs are
-charged in the same way. While any enabled client holds no slot, two slots
-are kept free, and only a job of a client that holds none may take them.
-The order in which different jobs' reads and writes appear on AXI is free.
+counted in issue cycles. Every cycle in which an operation of a client's job
+is issued is charged to that client's deficit, and a descriptor refused
+before dispatch is charged one issue. Issue cycles are shared between the
+slots that have an operation ready, by the weights of their clients.
+
+A client with work that holds fewer than two slots is served first, and its
+issue cycles are charged in the same way. A free slot then goes to a client
+with credit left, first to one that holds no more slots than its share, which
+is 16 times its weight over the sum of the weights of the clients that have
+work or hold slots. A client that holds two slots or more above its share
+takes a slot only when no other client can. A client whose queue is empty
+while it still holds slots keeps its credit. While any enabled client holds
+no slot, two slots are kept free, and only a job of a client that holds
+none may take them. The order in which different jobs' reads and writes
+appear on AXI is free.
 
 Reads
 ~~~~~
