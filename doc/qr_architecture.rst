@@ -143,7 +143,8 @@ Ready clients are served in this order, in round robin within a group:
 The share of client c is ``16 w_c / W``, where W sums the weights of the
 clients that have work or hold slots, and the test ``s_c W <= 16 w_c`` needs
 no divide. A client that holds two slots or more above its share is not
-ready while another client is. When a client is ready but none is in
+ready while another client is. Both tests are registered, so they use the
+counts of the cycle before and keep the multiplies off the dispatch path. When a client is ready but none is in
 credit, every client with work or slots receives one quantum, up to two
 quanta, and a client with neither gives up its credit but keeps its debt.
 

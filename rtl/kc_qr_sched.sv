@@ -124,10 +124,13 @@ module kc_qr_sched
   localparam int unsigned ShareW = SlotCountW + WeightSumW;
 
   logic [NumClients-1:0] holding;
-  logic [NumClients-1:0] within_share;
-  logic [NumClients-1:0] over_share;
+  logic [NumClients-1:0] within_share_d, within_share_q;
+  logic [NumClients-1:0] over_share_d, over_share_q;
   logic [WeightSumW-1:0] active_weight;
 
+  // The shares are compared from registered counts, a cycle late, to keep the multiplies off the
+  // dispatch path. A client can then take one slot more than the rule allows in back-to-back
+  // dispatches.
   always_comb begin
     active_weight = '0;
     for (int c = 0; c < NumClients; c++) begin
@@ -139,17 +142,27 @@ module kc_qr_sched
       logic [ShareW-1:0] share;
       held = ShareW'(slots_held_q[c]) * ShareW'(active_weight);
       share = ShareW'(NumSlots) * ShareW'(weight[c]);
-      within_share[c] = (held <= share);
-      over_share[c] = (held >= share + ShareW'(2 * active_weight));
+      within_share_d[c] = (held <= share);
+      over_share_d[c] = (held >= share + ShareW'(2 * active_weight));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      within_share_q <= '1;
+      over_share_q   <= '0;
+    end else begin
+      within_share_q <= within_share_d;
+      over_share_q   <= over_share_d;
     end
   end
 
   // a client two slots above its share takes another only when no other client can
   always_comb begin
     logic [NumClients-1:0] others;
-    others = fits & ~(good & over_share);
+    others = fits & ~(good & over_share_q);
     for (int c = 0; c < NumClients; c++) begin
-      ready[c]  = fits[c] && (!good[c] || !over_share[c] || (others == '0));
+      ready[c]  = fits[c] && (!good[c] || !over_share_q[c] || (others == '0));
       urgent[c] = ready[c] && (slots_held_q[c] < SlotCountW'(GuaranteedSlots));
     end
   end
@@ -171,7 +184,7 @@ module kc_qr_sched
       .holding_i     (holding),
       .ready_i       (ready),
       .urgent_i      (urgent),
-      .within_share_i(within_share),
+      .within_share_i(within_share_q),
       .refused_i     (refused),
       .used_valid_i  (used_valid_q),
       .used_i        (used_q),
@@ -511,8 +524,8 @@ module kc_qr_sched
 
   // slot shares
   `KC_ASSERT(over_share_last_a,
-             take_slot && over_share[winner] |-> (fits & ~(good & over_share)) == '0)
-  `KC_ASSERT(share_counts_a, (within_share & over_share) == '0)
+             take_slot && over_share_q[winner] |-> (fits & ~(good & over_share_q)) == '0)
+  `KC_ASSERT(share_counts_a, (within_share_q & over_share_q) == '0)
 
   `KC_COVER(slot_reuse_next_cycle_c, bind_valid_o && $past(job_end_valid_i)
             && (bind_o.slot == $past(job_end_i.slot)))
@@ -524,8 +537,8 @@ module kc_qr_sched
   `KC_COVER(early_dispatch_c, dispatch && !winner_good)
   `KC_COVER(urgent_dispatch_c, dispatch && (urgent != '0))
   `KC_COVER(dispatch_then_disable_c, $past(dispatch) && !cfg_i[$past(winner)].enable)
-  `KC_COVER(over_share_wait_c, (fits & good & over_share & ~ready) != '0)
-  `KC_COVER(over_share_dispatch_c, take_slot && over_share[winner])
+  `KC_COVER(over_share_wait_c, (fits & good & over_share_q & ~ready) != '0)
+  `KC_COVER(over_share_dispatch_c, take_slot && over_share_q[winner])
   `KC_COVER(holding_without_work_c, (holding & ~work & enabled) != '0)
 
 endmodule

@@ -115,6 +115,8 @@ module tb_kc_qr_sched;
   localparam int DebtLimit = -(2 * 15 * Quantum + NumSlots * QrMaxJobIssues);
   longint deficit[NumClients];
   int rr_last;
+  logic [NumClients-1:0] share_in_last;
+  logic [NumClients-1:0] share_over_last;
   bit used_valid;
   int used[NumClients];
   int refills = 0;
@@ -369,7 +371,7 @@ module tb_kc_qr_sched;
 
       // Urgent clients go first, then clients in credit that hold no more than their slot share, then
       // the rest in credit, in round robin. A client two slots above its share goes only when no other
-      // can.
+      // can. The shares are those of the cycle before.
       begin
         bit fits[NumClients];
         bit good[NumClients];
@@ -386,10 +388,15 @@ module tb_kc_qr_sched;
           active[c] = (desc_valid[c] && cfg[c].enable && !cfg[c].halted) || (slots_held[c] > 0);
           if (active[c]) weight_sum += weight_of(c);
         end
+        // the scheduler compares the shares of the cycle before
+        in_share = share_in_last;
+        over = share_over_last;
+        for (int c = 0; c < NumClients; c++) begin
+          share_in_last[c] = slots_held[c] * weight_sum <= NumSlots * weight_of(c);
+          share_over_last[c] = slots_held[c] * weight_sum >= NumSlots * weight_of(c) + 2 * weight_sum;
+        end
         others = 1'b0;
         for (int c = 0; c < NumClients; c++) begin
-          in_share[c] = slots_held[c] * weight_sum <= NumSlots * weight_of(c);
-          over[c] = slots_held[c] * weight_sum >= NumSlots * weight_of(c) + 2 * weight_sum;
           if (fits[c] && !(good[c] && over[c])) others = 1'b1;
         end
         for (int c = 0; c < NumClients; c++) begin
@@ -669,6 +676,8 @@ module tb_kc_qr_sched;
     end
     used_valid = 1'b0;
     rr_last = NumClients - 1;
+    share_in_last = '1;
+    share_over_last = '0;
   endtask
 
   task automatic idle(int cycles);
