@@ -167,12 +167,16 @@ and the measured targets below. For `kc_qr` the same three targets lint and
 read `rtl/kc_qr.f`, and `make test` also runs the unit testbenches of the QR
 units (`make test-qr-units`), the check of its model against float64 (`make
 check-qr-model`), its three top-level suites (`make test-qr`, `make
-test-qr-clients`, `make test-qr-traffic`) and its measured targets (`make
-qr-perf-batch qr-latency qr-fairness qr-accuracy`). The QR tests are
-described in `doc/qr_test_plan.rst`. `make coverage` runs the top-level suites in
-Verilator, on the shipped block and on a two-unit build, and fails under 90%
-line or branch coverage or when a cover point of the test plan is never hit.
-`make formal` runs the SymbiYosys proofs in `dv/formal/`. `make mutants`
+test-qr-clients`, `make test-qr-traffic`), its measured targets (`make
+qr-perf-batch qr-latency qr-fairness qr-accuracy`, the issue share on six
+traffic seeds) and the sharing tests under other weights (`make qr-share`).
+The QR tests are described in `doc/qr_test_plan.rst`. `make coverage` runs
+the top-level suites of both blocks in Verilator, for `kc_chol` also on a
+two-unit build, and fails for either block under 90% line or branch coverage,
+when a cover point of its test plan or a cover property of its RTL is never
+hit, unless the property is listed with its reason as unreachable or as
+waived (`make coverage-qr` runs the QR part alone). `make formal` runs the
+SymbiYosys proofs in `dv/formal/`, of both blocks. `make mutants`
 applies the 66 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
 `kc_chol`, 30 in `kc_qr`) to copies of the RTL and fails if one survives that is neither proved equivalent nor
 waived. The Python packages are installed into `build/venv` from
