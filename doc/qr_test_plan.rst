@@ -91,8 +91,8 @@ Unit testbenches
      - a model of back substitution and the x beat
    * - ``test-qr-sched``
      - ``kc_qr_sched``
-     - a model of the tag, slot, served-first and kept-slot rules and the
-       records
+     - a model of the tag, slot, served-first, weight-share and kept-slot
+       rules, the deficits charged with the issue cycles, and the records
    * - ``test-qr-seq``
      - ``kc_qr_seq``
      - a row-by-row model of the rotations with every neighbour unit at its
@@ -388,20 +388,23 @@ listed in ``dv/known_failures.txt``.
    * - Test
      - Ratios, client 0 to 3
    * - ``test_qr_share_equal_weights``
-     - 1.097, 1.084, 0.920, 0.899
+     - 0.927, 0.978, 1.061, 1.034
    * - ``test_qr_share_weights_8421``
-     - 0.896, 1.080, 0.992, 1.528
+     - 0.995, 0.909, 0.931, 1.538
    * - ``test_qr_share_three_clients``
-     - 1.007, client 1 off, 1.012, 0.947
+     - 1.011, client 1 off, 0.996, 0.964, but client 0 ran out of waiting
+       jobs, so the run does not count
    * - ``test_qr_share_weight_change``
-     - no settled step within 32,000 cycles, and 1.024, 1.047, 0.992, 0.986
-       over the last 20,000 cycles
+     - every step within 0.90 to 1.10 only from 28,000 cycles after the
+       write, and 0.927, 0.982, 1.005, 1.020 over the last 20,000 cycles
 
-After the weight change the old weights still held for about 6,000 cycles,
-and before it the steps of 2,000 cycles already ranged from 0.719 to 1.570
-against the old weights. At 8:4:2:1 the weight-1 client held 1.9 slots on
-average, close to the two slots that a client with fewer is served first
-to, while its weight share is worth about one slot.
+Before the weight change the steps of 2,000 cycles already ranged from
+0.707 to 1.256 against the old weights, so the per-step bound is tighter than
+the share holds in steady state. At 8:4:2:1 the weight-1 client held 1.9
+slots on average, the two slots that a client with fewer is served first
+to, while its weight share is worth about one slot. The ring of 32 entries
+is the most the client's arena can feed, so the three-client run cannot be
+loaded further.
 
 Changed rows
 ------------

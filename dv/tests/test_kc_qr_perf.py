@@ -232,7 +232,7 @@ async def test_qr_weighted_issue_share(dut):
     env.check(issues.sum() > 0, "no issue in the window")
     figure(f"QR issue cycles in window, seed {SHARE_SEED}", f"{issues.sum()} of {WINDOW}")
 
-    # issues charged at dispatch to the jobs bound in the window, taking a client's binds to follow its ring order
+    # the most issues the jobs bound in the window can take, taking a client's binds to follow its ring order
     charged = np.array([sum((m + 3) * (n + 1) for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
                             if window[0] <= cycle < window[1]) for c, source in enumerate(sources)])
     charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))

@@ -126,9 +126,9 @@ rounding, the residual norm, and on request x by back substitution.
 - The register file, client rings, issue arbiter, square root, FIFOs, RAM
   wrappers and reset synchronizer of `kc_chol`, shared and unchanged in
   behaviour.
-- 32 job tags, DRR charged with the issues a job uses (the most it can use
-  at dispatch, the rest returned at its end), two slots kept free for a client
-  that holds none.
+- 32 job tags, DRR charged with the issue cycles each client receives, free
+  slots handed out by weight share after the two-slot guarantee, two slots
+  kept free for a client that holds none.
 
 The interface is specified in `doc/qr_interface.rst`, the design in
 `doc/qr_architecture.rst`, and its review findings are in the QR section of
@@ -216,37 +216,39 @@ unless a count is named.
 | Drain of a disabled client, net of memory time, factor and solve jobs | 2,048 cycles per job in a slot | factor jobs 3 cycles (606 whole), order-16 solves 263 cycles (1,358 whole) | `make test-clients` |
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Constrained-random soak, four seeds | every seed passes | 4 of 4 seeds pass, 1,038 jobs, 249 errors injected | `make soak-ci` |
-| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
+| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.1% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
 | Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
-| Formal proofs | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
+| Formal proofs of `kc_chol` | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +18.7 ps (the tool's layout estimate +55 ps), 645,519 cells, 98,911 um2 | `make synth` |
 | Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +39.7 ps (the tool's layout estimate +43 ps), 579,530 cells, 89,573 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
 | Equivalence of the routed release netlist with its layout input | proved | proved, 655,752 cells, 96 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
-Every row above was measured on the current RTL except the formal proofs,
-which were not run again because none of them reads the dot units or the
-scale lanes, the last files to change.
+Every row above was measured on the current RTL.
 
 ### QR engine
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 9 of 9 tests | `make test-qr` |
-| QR-02 to QR-04, read errors in the first and second read, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 9 of 9 tests | `make test-qr-clients` |
-| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release | every byte and record as the model | every byte and record as the model, 6 of 6 tests | `make test-qr-traffic` |
-| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 986 cycles for the longest job | `make test-qr-traffic` |
-| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,290 cycles | `make qr-perf-batch` |
-| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,896 cycles) | 1.12 times | `make qr-latency` |
-| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles | 0.95 to 1.05 | 0.978, 1.037, 0.980, 1.036 (at the test's seed only, see Known issues) | `make qr-fairness` |
+| Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 11 of 11 tests | `make test-qr` |
+| QR-02 to QR-04, read errors in the first and second read and at every timing, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 10 of 10 tests | `make test-qr-clients` |
+| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release, write stalls, the tag limit, held record responses, write responses in the earliest cycle the test memory allows, disables at dispatch | every byte and record as the model | every byte and record as the model, 11 of 11 tests | `make test-qr-traffic` |
+| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 876 cycles for the longest job | `make test-qr-traffic` |
+| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,435 cycles | `make qr-perf-batch` |
+| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,896 cycles) | 1.10 times | `make qr-latency` |
+| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles, six traffic seeds | 0.95 to 1.05 on every seed | 5 of 6 seeds within, all ratios 0.955 to 1.020 there; seed 1302 gives 1.017, 0.945, 1.005, 1.036 (a known failure, see Known issues) | `make qr-fairness` |
+| The same bound under weights 1:1:1:1 and 8:4:2:1, with three clients at 4:2:1, and after a weight change | 0.95 to 1.05 (0.90 to 1.10 in steps of 2,000 cycles after a change), carried over by the tests | every run misses, see Known issues | `make qr-share` |
+| Open records of one client while its write responses are held | 32 | 32 | `make test-qr-traffic` |
 | R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
 | Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Mutants of `kc_qr` (30 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack | +116.3 ps (the tool's layout estimate +48 ps), 378,586 cells, 59,778 um2 | `make synth-qr` |
+| Formal proofs of the scoreboard, R store, RAM wrapper and back substitution | every proof passes | 5 of 5 unbounded, and their 4 cover runs reach every checked case | `make formal` |
+| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 119 of 123 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
+| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +97.7 ps (the tool's layout estimate +25 ps), 374,723 cells, 59,393 um2 | `make synth-qr` |
 
 ## Place and route
 
@@ -291,21 +293,30 @@ register, and carries hold buffers (see "Known issues").
 
 QR engine, which is not yet released:
 
-- The issue share meets its target at the seed of `make qr-fairness` with
-  1.3% to spare, but copies of the test with five other seeds (not in the
-  suite) gave a worst ratio between 0.981 and 1.235 on four of them. Jobs
-  are charged the issues they use, so the charge is no longer biased, but
-  over 20,000 cycles the share still moves by about 10%, because a client
-  whose slots have no operation ready loses its issue cycles to the others.
-  A robust fix needs the issue arbiter or the slot rules changed.
-- After a weight change, the new weights took effect in the dispatch share
-  only after about 80 records in `test_qr_traffic_weight_change`. The
-  specification says "from the next scheduling round" and states no bound.
-- It has no coverage measurement, formal proofs, mutants, layout or
-  equivalence check yet.
-- The DMA checks every AXI request against the client's window again before
-  issuing it, which no legal stimulus can refuse, because the ranges were
-  checked when the descriptor was parsed.
+- The issue share at 4:2:1:1 misses on one of the six seeds of `make
+  qr-fairness` (seed 1302, 0.945 for the weight-2 client) and on one of six
+  further seeds run outside the suite (seed 2002, 0.933), and the test is
+  listed as a known failure. Records are written in ring order, so a client
+  whose 24 tags are held by finished jobs behind one long job cannot
+  dispatch, and the slots it frees go to the other clients.
+- `make qr-share` misses in every run and its four tests are listed as known
+  failures. At 1:1:1:1 the ratios are 0.927 to 1.061. At 8:4:2:1 the weight-1
+  client gets 1.538, because the two-slot guarantee gives it more slots than
+  its weight is worth. At 4:2:1 with three clients the ratios are within the
+  bound, but the weight-4 client ran out of waiting jobs, as its arena cannot
+  feed a longer ring, so the run does not count. After a weight change the
+  steps of 2,000 cycles stay within 0.90 to 1.10 only from 28,000 cycles on,
+  while steps before the change already range from 0.707 to 1.256.
+- A client at its limit of 32 open records holds up the single record output
+  of the scheduler, so records of the other clients wait too.
+- `rec_write_with_end_c` (a job's last write completing in the cycle of its
+  job end) needs a write response in the cycle after the W handshake, which
+  the test memory cannot give, so it is listed as waived and that case of
+  the record logic is not exercised.
+- The formal proofs do not cover the arithmetic of the R store's exponent
+  choice, whose induction did not finish, and take the back-substitution
+  products as free values.
+- It has no layout or equivalence check yet.
 
 Cholesky engine:
 
