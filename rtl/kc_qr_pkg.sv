@@ -14,6 +14,8 @@ package kc_qr_pkg;
   localparam int unsigned QrMaxTagsPerClient = 24;
   localparam int unsigned QrKeptSlots = 2;
   localparam int unsigned QrWbCredits = 8;
+  // open records of one client, each waiting for its write response
+  localparam int unsigned QrRecLimit = 32;
   localparam int unsigned QrNumLanes = QrElems;
 
   localparam int unsigned QrRowsW = $clog2(QrMaxRows + 1);
@@ -71,6 +73,8 @@ package kc_qr_pkg;
   localparam int unsigned QrResAddAt = 23;
   localparam int unsigned QrDoneAt = 24;
   localparam int unsigned QrBackWriteAt = 30;
+  // stages of the shared issue pipe, stage k holding the operation issued k cycles ago
+  localparam int unsigned QrPipeDepth = QrBackWriteAt;
 
   // register values
   localparam logic [31:0] QrBlockIdValue = 32'h4b51_0001;
