@@ -7,7 +7,7 @@ package kc_qr_pkg;
   localparam int unsigned QrMaxCols = 8;
   localparam int unsigned QrElems = QrMaxCols + 1;
   localparam int unsigned QrBElem = QrMaxCols;
-  localparam int unsigned QrNumContexts = 2;
+  localparam int unsigned QrNumContexts = 4;
   localparam int unsigned QrLandEntries = 16;
   localparam int unsigned QrLandDepth = NumSlots * QrLandEntries;
   localparam int unsigned QrNumTags = 32;

@@ -40,20 +40,25 @@ module kc_qr_seq_board
   logic [QrRowsW-1:0] next_row_q, next_row_d;
   logic rows_left_q, rows_left_d;
 
-  // contexts; every step below pos has been issued or skipped
+  // contexts, each with every step below pos issued, skipped or consumed
   logic [QrNumContexts-1:0] ctx_valid_q, ctx_valid_d;
   logic [QrNumContexts-1:0] ctx_flight_q, ctx_flight_d;
   logic [QrNumContexts-1:0][QrColW-1:0] ctx_col_q, ctx_col_d;
   logic [QrNumContexts-1:0][PosW-1:0] ctx_pos_q, ctx_pos_d;
-  logic [QrCtxW-1:0] older_q, older_d;
+
+  // older_q[a][b] is set when context a holds an earlier row than context b. The entries of a free
+  // context are stale until the move that fills it rewrites them.
+  logic [QrNumContexts-1:0][QrNumContexts-1:0] older_q, older_d;
 
   // r rows
   logic [QrMaxCols-1:0] busy_q, busy_d;
   logic [QrMaxCols-1:0] empty_q, empty_d;
 
   logic [QrMaxCols-1:0] col_mask;
-  logic [QrCtxW-1:0] younger;
-  logic [QrNumContexts-1:0] step_ok;
+  logic [QrNumContexts-1:0] step_ok, step_pick;
+  logic [QrCtxW-1:0] step_ctx;
+  logic [QrColW-1:0] step_col;
+  logic step_load;
   logic [QrEntryW-1:0] entry;
   logic row_ready, zero_row, ctx_free, move_ok;
   logic [QrCtxW-1:0] free_ctx;
@@ -61,17 +66,38 @@ module kc_qr_seq_board
   logic more_rows;
 
   assign col_mask = QrMaxCols'((MaskW'(1) << cols_i) - MaskW'(1));
-  assign younger  = ~older_q;
 
   // next step of each context; the step column, the zero flag of an entry and the rows left are
   // kept in flops to keep the candidate ahead of the arbiter short
   always_comb begin
     for (int c = 0; c < QrNumContexts; c++) begin
       step_ok[c] = run_i && ctx_valid_q[c] && !ctx_flight_q[c] && !busy_q[ctx_col_q[c]];
+      // no row may overtake an older one on any r row
+      for (int o = 0; o < QrNumContexts; o++) begin
+        if (ctx_valid_q[o] && older_q[o][c] && (ctx_pos_q[o] <= PosW'(ctx_col_q[c]))) begin
+          step_ok[c] = 1'b0;
+        end
+      end
     end
-    // the younger row may not overtake the older one on any r row
-    if (ctx_valid_q[older_q] && (PosW'(ctx_col_q[younger]) >= ctx_pos_q[older_q])) begin
-      step_ok[younger] = 1'b0;
+  end
+
+  // oldest ready context
+  always_comb begin
+    for (int c = 0; c < QrNumContexts; c++) begin
+      step_pick[c] = step_ok[c];
+      for (int o = 0; o < QrNumContexts; o++) begin
+        if (step_ok[o] && older_q[o][c]) step_pick[c] = 1'b0;
+      end
+    end
+    step_ctx  = '0;
+    step_col  = '0;
+    step_load = 1'b0;
+    for (int c = 0; c < QrNumContexts; c++) begin
+      if (step_pick[c]) begin
+        step_ctx  = step_ctx | QrCtxW'(c);
+        step_col  = step_col | ctx_col_q[c];
+        step_load = step_load | empty_q[ctx_col_q[c]];
+      end
     end
   end
 
@@ -81,24 +107,26 @@ module kc_qr_seq_board
   assign row_ready = run_i && rows_left_q && landed_q[entry];
   assign more_rows = (next_row_q + QrRowsW'(1) < rows_i);
   assign ctx_free = (ctx_valid_q != '1);
-  assign free_ctx = ctx_valid_q[0] ? QrCtxW'(1) : QrCtxW'(0);
   assign move_ok = row_ready && (zero_row || ctx_free);
 
-  // older context first, then the younger, then the next row
+  always_comb begin
+    free_ctx = '0;
+    for (int c = QrNumContexts - 1; c >= 0; c--) begin
+      if (!ctx_valid_q[c]) free_ctx = QrCtxW'(c);
+    end
+  end
+
+  // oldest step first, then the next row
   always_comb begin
     cand_o  = 1'b1;
     op_o    = QrMove;
     ctx_o   = '0;
     col_o   = '0;
     entry_o = entry;
-    if (step_ok[older_q]) begin
-      op_o  = empty_q[ctx_col_q[older_q]] ? QrLoad : QrRotate;
-      ctx_o = older_q;
-      col_o = ctx_col_q[older_q];
-    end else if (step_ok[younger]) begin
-      op_o  = empty_q[ctx_col_q[younger]] ? QrLoad : QrRotate;
-      ctx_o = younger;
-      col_o = ctx_col_q[younger];
+    if (step_ok != '0) begin
+      op_o  = step_load ? QrLoad : QrRotate;
+      ctx_o = step_ctx;
+      col_o = step_col;
     end else if (move_ok) begin
       op_o  = zero_row ? QrZeroRow : QrMove;
       ctx_o = free_ctx;
@@ -140,9 +168,6 @@ module kc_qr_seq_board
         default: ;
       endcase
       if (wb_op_i == QrLoad || wb_op_i == QrRotate) busy_d[wb_col_i] = 1'b0;
-      if (!ctx_valid_d[wb_ctx_i] && ctx_valid_q[wb_ctx_i] && (wb_ctx_i == older_q)) begin
-        older_d = ~wb_ctx_i;
-      end
     end
 
     if (landed_valid_i) begin
@@ -159,7 +184,10 @@ module kc_qr_seq_board
           ctx_valid_d[ctx_o] = 1'b1;
           ctx_flight_d[ctx_o] = 1'b1;
           ctx_pos_d[ctx_o] = '0;
-          older_d = ctx_valid_d[~ctx_o] ? ~ctx_o : ctx_o;
+          older_d[ctx_o] = '0;
+          for (int o = 0; o < QrNumContexts; o++) begin
+            older_d[o][ctx_o] = ctx_valid_q[o];
+          end
         end
         QrZeroRow: begin
           landed_d[entry] = 1'b0;
@@ -235,14 +263,25 @@ module kc_qr_seq_board
       wb_valid_i && (wb_op_i == QrRotate) |-> ((wb_mask & QrMaxCols'((MaskW'(2) << wb_col_i) - MaskW'(1))) == '0))
   `KC_ASSERT(board_rows_left_a, rows_left_q == (next_row_q < rows_i))
   `KC_ASSERT(board_flight_valid_a, (ctx_flight_q & ~ctx_valid_q) == '0)
-  `KC_ASSERT(board_lone_older_a,
-             (ctx_valid_q != '0) && (ctx_valid_q != '1) |-> ctx_valid_q[older_q])
   `KC_ASSERT(board_busy_loaded_a, (busy_q & empty_q) == '0)
   `KC_ASSERT(board_step_in_cols_a,
              cand_o && (op_o == QrLoad || op_o == QrRotate) |-> PosW'(col_o) < PosW'(cols_i))
   `KC_ASSERT(board_issue_not_busy_a,
              grant_i && (op_o == QrLoad || op_o == QrRotate) |-> !busy_q[col_o])
   `KC_ASSERT(board_grant_cand_a, grant_i |-> cand_o)
+  `KC_ASSERT(board_move_landed_a,
+             grant_i && (op_o == QrMove || op_o == QrZeroRow) |-> rows_left_q && landed_q[entry_o])
+  `KC_ASSERT(board_move_free_a, grant_i && (op_o == QrMove) |-> !ctx_valid_q[ctx_o])
+  `KC_ASSERT(board_step_pick_a, $onehot0(step_pick) && ((step_pick == '0) == (step_ok == '0)))
+
+  // age order of every pair of live contexts
+  for (genvar a = 0; a < QrNumContexts; a++) begin : g_age
+    `KC_ASSERT(board_age_self_a, !older_q[a][a])
+    for (genvar b = a + 1; b < QrNumContexts; b++) begin : g_pair
+      `KC_ASSERT(board_age_pair_a,
+                 ctx_valid_q[a] && ctx_valid_q[b] |-> older_q[a][b] != older_q[b][a])
+    end
+  end
 
 `ifndef SYNTHESIS
   // row and nonzero mask of each context
@@ -282,7 +321,15 @@ module kc_qr_seq_board
                    ctx_mask_q[c]
                )))
   end
-  `KC_ASSERT(board_row_order_a, ctx_valid_q == '1 |-> ctx_row_q[older_q] < ctx_row_q[younger])
+  for (genvar a = 0; a < QrNumContexts; a++) begin : g_row_order
+    for (genvar b = 0; b < QrNumContexts; b++) begin : g_pair
+      if (a != b) begin : g_other
+        `KC_ASSERT(
+            board_row_order_a,
+            ctx_valid_q[a] && ctx_valid_q[b] && older_q[a][b] |-> ctx_row_q[a] < ctx_row_q[b])
+      end
+    end
+  end
 
   // rows reach every r row in row order
   logic [QrMaxCols-1:0] applied_q;
@@ -302,14 +349,33 @@ module kc_qr_seq_board
   `KC_ASSERT(
       board_rrow_order_a,
       grant_i && (op_o == QrLoad || op_o == QrRotate) && applied_q[col_o] |-> ctx_row_q[ctx_o] > applied_row_q[col_o])
+
+  // ages seen by the covers
+  logic [QrNumContexts-1:0] ahead, others, waiting, has_older;
+  logic step_granted;
+
+  assign others = ~(QrNumContexts'(1) << ctx_o);
+  assign step_granted = grant_i && (op_o == QrLoad || op_o == QrRotate);
+
+  always_comb begin
+    for (int c = 0; c < QrNumContexts; c++) begin
+      ahead[c] = ctx_valid_q[c] && older_q[c][ctx_o];
+      waiting[c] = run_i && ctx_valid_q[c] && !ctx_flight_q[c] && !busy_q[ctx_col_q[c]];
+      has_older[c] = 1'b0;
+      for (int o = 0; o < QrNumContexts; o++) begin
+        if (ctx_valid_q[o] && older_q[o][c]) has_older[c] = 1'b1;
+      end
+    end
+  end
+
+  `KC_COVER(board_four_in_flight_c, ctx_flight_q == '1)
+  `KC_COVER(board_younger_step_c, grant_i && (op_o == QrRotate) && has_older[ctx_o])
+  `KC_COVER(board_younger_load_c, grant_i && (op_o == QrLoad) && has_older[ctx_o])
+  `KC_COVER(board_younger_held_c, (waiting & ~step_ok) != '0)
+  `KC_COVER(board_oldest_first_c, grant_i && ($countones(step_ok) > 1))
+  `KC_COVER(board_youngest_steps_c, step_granted && (ahead == others) && (ctx_flight_q == others))
 `endif
 
-  `KC_COVER(board_both_in_flight_c, ctx_flight_q == '1)
-  `KC_COVER(board_younger_step_c, grant_i && (op_o == QrRotate) && (ctx_o == younger))
-  `KC_COVER(board_younger_load_c, grant_i && (op_o == QrLoad) && (ctx_o == younger))
-  `KC_COVER(
-      board_younger_held_c,
-      run_i && ctx_valid_q[younger] && !ctx_flight_q[younger] && !busy_q[ctx_col_q[younger]] && !step_ok[younger])
   `KC_COVER(board_zero_row_c, grant_i && (op_o == QrZeroRow))
   `KC_COVER(board_fill_in_c, wb_valid_i && (wb_op_i == QrRotate) && (wb_mask != '0))
 

@@ -18,8 +18,8 @@ SLOT_MASK = 0xF
 CLIENT_MASK = 0x3
 
 # field offsets of kc_qr_issue_t and kc_qr_bind_t
-QR_ISSUE_BITS = 27
-QR_ISSUE_SLOT = 19
+QR_ISSUE_BITS = 28
+QR_ISSUE_SLOT = 20
 QR_BIND_BITS = 138
 QR_BIND_SLOT = 134
 QR_BIND_CLIENT = 127
