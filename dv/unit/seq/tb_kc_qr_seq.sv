@@ -52,6 +52,7 @@ module tb_kc_qr_seq;
     longint rs;
     // hazard bookkeeping: the cycle of the last write of each value
     longint row_w[QrMaxCols];
+    int applied_row[QrMaxCols];
     longint ctx_w[QrNumContexts];
     longint rs_w;
     longint gen_w;
@@ -138,6 +139,8 @@ module tb_kc_qr_seq;
   int solved_jobs = 0;
   int zero_rows = 0;
   int younger_steps = 0;
+  int youngest_steps = 0;
+  int most_live = 0;
   longint ctx_wb_seen[NumSlots][QrNumContexts];
 
   always #5 clk_i = ~clk_i;
@@ -366,6 +369,7 @@ module tb_kc_qr_seq;
     for (int j = 0; j < QrMaxCols; j++) begin
       job[slot].empty[j] = 1'b1;
       job[slot].row_w[j] = -1;
+      job[slot].applied_row[j] = -1;
       job[slot].row_beat_seen[j] = 1'b0;
       for (int k = 0; k < QrElems; k++) job[slot].r[j][k] = 0;
     end
@@ -464,6 +468,11 @@ module tb_kc_qr_seq;
           job[slot].ctx[c] = v;
           job[slot].ctx_live[c] = 1'b1;
           job[slot].ctx_row[c] = i;
+          begin
+            int live = 0;
+            for (int o = 0; o < QrNumContexts; o++) live += job[slot].ctx_live[o];
+            if (live > most_live) most_live = live;
+          end
           job[slot].ctx_w[c] = cycle + QrWriteAt;
           ev.ctx = c;
           ev.mask = nonzero_of(v);
@@ -496,8 +505,22 @@ module tb_kc_qr_seq;
         chain = cycle - ctx_wb_seen[slot][c];
         if (chain < min_chain) min_chain = int'(chain);
         if (chain == 2) short_chains++;
-        if (job[slot].ctx_live[1-c] && job[slot].ctx_row[1-c] < job[slot].ctx_row[c]) begin
-          younger_steps++;
+        check(job[slot].ctx_row[c] > job[slot].applied_row[j], $sformatf(
+              "slot %0d row %0d reaches R row %0d after row %0d", slot, job[slot].ctx_row[c], j,
+              job[slot].applied_row[j]));
+        job[slot].applied_row[j] = job[slot].ctx_row[c];
+        begin
+          int older = 0;
+          for (int o = 0; o < QrNumContexts; o++) begin
+            if (o != c && job[slot].ctx_live[o] && job[slot].ctx_row[o] < job[slot].ctx_row[c]) begin
+              older++;
+              check(lowest(nonzero_of(job[slot].ctx[o])) > j, $sformatf(
+                    "slot %0d row %0d steps on R row %0d ahead of row %0d", slot,
+                    job[slot].ctx_row[c], j, job[slot].ctx_row[o]));
+            end
+          end
+          if (older > 0) younger_steps++;
+          if (older == QrNumContexts - 1) youngest_steps++;
         end
         ev = blank(cycle + QrWriteAt, EvCtxWb, slot);
         ev.ctx = c;
@@ -890,8 +913,12 @@ module tb_kc_qr_seq;
              jobs_ended, err_jobs, rank_def_jobs, solved_jobs, zero_rows);
     $display("issues %0d in %0d cycles, younger steps %0d, shortest chain %0d (%0d at 2 cycles)",
              issues, cycle, younger_steps, min_chain, short_chains);
+    $display("most live contexts of a slot %0d, steps with %0d older rows live %0d", most_live,
+             QrNumContexts - 1, youngest_steps);
     $display("job ends reporting issues of more than one client %0d", shared_reports);
     check(shared_reports > 0, "no job end reported the issues of several clients");
+    check(most_live == QrNumContexts && youngest_steps > 0,
+          "no slot stepped its youngest row behind every other context");
     if (errors == 0) $display("PASS: %0d checks", checks);
     else $error("FAIL: %0d errors in %0d checks", errors, checks);
     $finish;
