@@ -227,14 +227,54 @@ module kc_qr_seq_board_formal
     end
   end
 
+  // position of each context: every step below it issued, skipped or consumed
+  logic [Ctx-1:0][ColPosW-1:0] passed;
+  always_comb begin
+    for (int c = 0; c < Ctx; c++) begin
+      passed[c] = first_set(mask_q[c]);
+      if (flight_q[c]) begin
+        case (flight_op_q[c])
+          QrMove: passed[c] = '0;
+          QrRotate: passed[c] = ColPosW'(flight_col_q[c]) + ColPosW'(1);
+          default: passed[c] = NoCol;
+        endcase
+      end
+    end
+  end
+
+  // contexts that may step by the slot's rules
+  logic [Ctx-1:0] ready;
+  always_comb begin
+    for (int c = 0; c < Ctx; c++) begin
+      logic [ColPosW-1:0] next;
+      next = first_set(mask_q[c]);
+      ready[c] = run_i && valid_q[c] && !flight_q[c] && (next < NoCol) &&
+          !row_busy_q[next[QrColW-1:0]];
+      for (int o = 0; o < Ctx; o++) begin
+        if (valid_q[o] && (row_q[o] < row_q[c]) && (passed[o] <= next)) ready[c] = 1'b0;
+      end
+    end
+  end
+
   // an offered step
-  logic step, move, next_landed, other_behind;
-  logic [QrCtxW-1:0] other;
+  logic step, move, next_landed, overtake, older_ready;
+  logic [QrCtxW:0] behind;
   assign step = cand && (op == QrLoad || op == QrRotate);
   assign move = cand && (op == QrMove || op == QrZeroRow);
-  assign other = ~ctx;
-  assign other_behind = valid_q[other] && (row_q[other] < row_q[ctx]);
   assign next_landed = (next_row_q < rows_q) && landed_q[next_row_q[QrEntryW-1:0]];
+
+  always_comb begin
+    overtake = 1'b0;
+    older_ready = 1'b0;
+    behind = '0;
+    for (int o = 0; o < Ctx; o++) begin
+      if (valid_q[o] && (row_q[o] < row_q[ctx])) begin
+        behind = behind + 1'b1;
+        if (reach[o] <= ColPosW'(col)) overtake = 1'b1;
+        if (ready[o]) older_ready = 1'b1;
+      end
+    end
+  end
 
   // a context steps to its next nonzero element only
   board_step_next_a :
@@ -247,8 +287,14 @@ module kc_qr_seq_board_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) !step || ((op == QrLoad) == !loaded_q[col]));
   // no row passes an earlier one on any r row
   board_step_no_overtake_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !step || !other_behind || (reach[other] > ColPosW'(col)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step || !overtake);
+  // the oldest context that may step is offered, ahead of any move
+  board_step_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step || ready[ctx]);
+  board_step_oldest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !step || !older_ready);
+  board_step_offered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready == '0) || step);
   board_step_row_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !step || !applied_q[col] || (row_q[ctx] > applied_row_q[col]));
@@ -275,7 +321,12 @@ module kc_qr_seq_board_formal
 
   board_two_rows_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      step && other_behind && (op == QrRotate) && (applied_q != '0));
+      step && (behind != '0) && (op == QrRotate) && (applied_q != '0));
+  board_four_in_flight_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flight_q == '1);
+  board_youngest_steps_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i && step && (behind == (QrCtxW + 1)'(Ctx - 1)) && (flight_q == ~(Ctx'(1) << ctx)));
   board_done_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       rows_done && (rows_q == QrRowsW'(3)) && (loaded_q != '0));
@@ -326,15 +377,15 @@ module kc_qr_seq_board_formal
 
       // an r row in flight belongs to one step of one context
       for (int j = 0; j < QrMaxCols; j++) begin
-        logic [1:0] owners;
+        logic [QrCtxW:0] owners;
         owners = '0;
         for (int c = 0; c < Ctx; c++) begin
           if (flight_q[c] && (flight_op_q[c] == QrLoad || flight_op_q[c] == QrRotate) &&
               flight_col_q[c] == QrColW'(j)) begin
-            owners = owners + 2'd1;
+            owners = owners + 1'b1;
           end
         end
-        rrow_ok[j] = (owners == {1'b0, row_busy_q[j]}) && (!loaded_q[j] || col_mask[j]) &&
+        rrow_ok[j] = (owners == (QrCtxW + 1)'(row_busy_q[j])) && (!loaded_q[j] || col_mask[j]) &&
             (loaded_q[j] == applied_q[j]) &&
             (!applied_q[j] || (QrRowsW'(applied_row_q[j]) < next_row_q));
         // a context that can still reach row j comes after every row already applied to it
@@ -347,17 +398,21 @@ module kc_qr_seq_board_formal
         end
       end
 
-      // both contexts: the younger is not ahead of the older on its step in flight
+      // every pair of live contexts: the age order follows the rows, and a younger step in flight
+      // lies below what the older context can still reach
       order_ok = 1'b1;
-      if (valid_q == '1) begin
-        if (row_q[0] == row_q[1]) order_ok = 1'b0;
-        if (row_q[dut.older_q] > row_q[~dut.older_q]) order_ok = 1'b0;
-        if (flight_q[~dut.older_q] && flight_op_q[~dut.older_q] != QrMove &&
-            reach[dut.older_q] <= ColPosW'(flight_col_q[~dut.older_q])) begin
-          order_ok = 1'b0;
+      for (int a = 0; a < Ctx; a++) begin
+        if (dut.older_q[a][a]) order_ok = 1'b0;
+        for (int b = 0; b < Ctx; b++) begin
+          if (a != b && valid_q[a] && valid_q[b]) begin
+            if (row_q[a] == row_q[b]) order_ok = 1'b0;
+            if (dut.older_q[a][b] != (row_q[a] < row_q[b])) order_ok = 1'b0;
+            if ((row_q[a] < row_q[b]) && flight_q[b] && flight_op_q[b] != QrMove &&
+                reach[a] <= ColPosW'(flight_col_q[b])) begin
+              order_ok = 1'b0;
+            end
+          end
         end
-      end else if (valid_q != '0) begin
-        if (!valid_q[dut.older_q]) order_ok = 1'b0;
       end
 
       for (int e = 0; e < QrLandEntries; e++) begin
