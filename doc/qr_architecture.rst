@@ -3,8 +3,8 @@ Kaposvar-CHOL QR engine architecture
 
 The QR engine, ``kc_qr``, reduces each least-squares problem ``[A | b]`` to
 its triangular factor by Givens rotations applied row by row. Up to 16
-problems are in flight, one in each slot, and every slot keeps two row
-contexts, so 32 independent rotation chains share one generator and one
+problems are in flight, one in each slot, and every slot keeps four row
+contexts, so 64 independent rotation chains share one generator and one
 rotation array that accept one operation per cycle. The block has one clock,
 one reset, a 32-bit APB subordinate and one 256-bit AXI4 manager, and it
 shares its register file, client rings, square-root unit, issue arbiter,
@@ -57,16 +57,17 @@ Units
    * - Job scheduler
      - ``kc_qr_sched``
      - DRR by weight over the 16 slots charged with the issue cycles
-       received, slot shares, two-slot guarantee, two kept slots, job tags,
-       ring-order records
+       received, slot shares, two-slot guarantee, two kept slots, 64 job
+       tags, ring-order records
    * - DMA
      - ``kc_qr_dma``
      - read contexts, descriptor fetch, scan and column squares, landing
        buffer, row streaming, R, x and record writes
    * - Sequencer
      - ``kc_qr_seq``
-     - two row contexts per slot, R-row busy and empty flags, zero skip,
-       phases of a problem, issue arbitration through ``kc_seq_arb``
+     - four row contexts per slot in age order, R-row busy and empty flags,
+       zero skip, phases of a problem, issue arbitration through
+       ``kc_seq_arb``, the shared issue pipe
    * - Rotation generator
      - ``kc_qr_gen``
      - ``d = p^2 + q^2``, ``kc_rsqrt`` (shared, unchanged), one Newton step on
@@ -108,7 +109,7 @@ moved out, and a burst is requested when its entries are free. Each row
 written into the landing buffer is reported to the sequencer with a flag per
 element of A that is not zero (elements n to 7 count as zero).
 
-The sequencer moves landed rows in row order into the slot's two contexts
+The sequencer moves landed rows in row order into the slot's four contexts
 and rotates them into R. After the last row it checks rank, requests the
 reciprocals and the residual root, chooses the output exponents, runs back
 substitution for ``OPCODE`` 1 and issues the writeback reads of R and x.
@@ -148,13 +149,13 @@ counts of the cycle before and keep the multiplies off the dispatch path. When a
 credit, every client with work or slots receives one quantum, up to two
 quanta, and a client with neither gives up its credit but keeps its debt.
 
-A client's issue share follows the slots it holds, because a slot issues at
-most about two operations per 24-cycle chain and the issue arbiter gives a
-cycle that one client cannot use to the others. A charge at dispatch would
-balance the work handed out rather than the cycles received, and a client
-whose slots issue slowly would run out of credit and lose slots. Charged as
-it is served, a client that lags keeps its credit and takes the next free
-slots. The share order keeps the slots close to the weights, so the
+Every saturating client offers well above its share of the issue cycles
+from the slots it holds, so the issue arbiter decides the shares, and a
+cycle that one client cannot use goes to the others. A charge at dispatch
+would balance the work handed out rather than the cycles received, and a
+client whose slots issue slowly would run out of credit and lose slots.
+Charged as it is served, a client that lags keeps its credit and takes the
+next free slots. The share order keeps the slots close to the weights, so the
 deficits only correct the remainder, and the limit of two slots above the
 share bounds the overshoot before the counts of new jobs come back. A client
 whose queue is empty while it still holds slots, which happens when its
@@ -163,6 +164,25 @@ because its slots still take issue cycles. The two-quanta cap bounds the
 cycles such a client can make up. A client out of credit still receives
 the cycles of the slots it holds, so its deficit can fall below zero, down
 to a floor of two of the largest quanta plus 16 jobs of 603 issues.
+
+Tags and records
+~~~~~~~~~~~~~~~~
+
+A job takes one of 64 tags at dispatch, and one client holds at most 48. The
+tag rule of ``kc_chol`` keeps two tags for every client that holds fewer
+than two. Records are written in ring order, so a finished job keeps its tag
+until the records ahead of it have been taken. A 64 x 8 job at the head of a
+weight-4 client's ring takes about 4,000 cycles even at a slot's full rate,
+while the client's other slots finish about 17 jobs of 16 x 4 behind it, and
+with 24 tags per client the client stopped dispatching for want of a tag.
+48 tags per client leave room for that case, and the share tests count the
+cycles in which a client has a waiting job and no free tag.
+
+The scheduler frees a tag in the cycle the DMA takes the job's record.
+Open records, from that cycle to their write responses, are limited to 32
+per client, a limit of its own that does not follow the tag count. The
+scheduler offers the DMA a record only for a client below its limit, so a
+client whose write responses are held keeps only its own records back.
 
 Issued operations
 -----------------
@@ -263,26 +283,96 @@ A context may issue its next step in the cycle after its write-back at
 I+22 is seen by the sequencer, so the chain from issue to the next issue of
 the same context is 24 cycles against the budget of 28.
 
+The issued operation travels down one issue pipe of 30 stages, stage k
+holding the operation issued k cycles earlier, and every unit takes its
+fields from the stage of its own offset. The units share this pipe instead
+of keeping a copy each.
+
 Scoreboard
 ----------
 
-Each slot has two contexts, older and younger, each with the index of its
-next nonzero element and an in-flight bit, and every R row has a busy bit
-and an empty flag. A context may issue step j when it is not in flight, R
-row j is not busy and, for the younger context, the older one has passed
+Each slot has four row contexts, kept in age order, and the oldest holds the
+earliest row still being rotated. Every context has the index of its next
+nonzero element and an in-flight bit, and every R row has a busy bit and an
+empty flag. A context may issue step j when its own previous operation has
+been written back, R row j is not busy, and every older context has passed
 step j (issued it, skipped it, finished or been consumed). The busy bit is
 set at issue and cleared when the sequencer sees the write at I+22, and the
-empty flag is set at bind and cleared when the load issues. When the older
-context finishes, the younger becomes the older, and the next landed row is
-moved into the free context.
+empty flag is set at bind and cleared when the load issues.
+
+Rows can finish out of order, because a load consumes its row at once while
+an older row is still rotating, so the contexts keep an age order among
+themselves instead of fixed positions. A finished context leaves the order,
+and a landed row moved into any free context joins it as the youngest.
+Inside the slot the oldest ready context goes first, then the younger ones in
+age order, then a move, then the operations of the end of the problem.
+
+R row j takes one rotation per chain, and a row holds its context for
+n + 1 chains (the move and n steps), so a slot rotates at most min(4, n)
+steps per chain, and a problem of n unknowns needs n contexts to keep R row
+0 busy. Four contexts let every saturating client offer well above its
+share for n of 3 or more, so the issue arbiter decides the shares rather
+than the number of slots each client holds. Problems with n of 1 or 2 gain
+little from the extra contexts.
+
+Issue arbitration
+-----------------
 
 The issue arbiter ``kc_seq_arb`` picks one slot per cycle among the slots
-with an operation ready, weighted by client with the age rule of
-``kc_chol``. Inside the slot the older context goes first, then the
-younger, then a move, then the operations of the end of the problem. A
-cycle that no slot of a client can use goes to the other clients and is not
-given back in a later round. The scheduler makes up for it, because the
+with an operation ready. Its QR rules sit behind parameters that ``kc_chol``
+leaves at their defaults, so ``kc_chol`` keeps its round robin within a
+client and its results. The first rule that applies decides:
+
+#. the age rule of ``kc_chol``, a slot that has waited 16 cycles, the
+   oldest first
+#. a lone slot, whose client holds no other slot, several in turn
+#. the weighted pick over the clients, and within the chosen client the slot
+   whose job is earliest in the client's ring order
+
+Jobs of a client bind in ring order, so the earliest job is the one bound
+first, and it goes first because its record holds back every later record of
+the client. A lone grant takes no weighted credit. Without the lone rule a
+lone 32 x 8 job of the weight-1 client at 8:4:2:1 would get one cycle in 15,
+about 4,275 cycles for its 285 issues, against about 2,350 cycles on an idle
+engine. The rule gives a client at most one slot's rate, about one sixth of the
+issue cycles, and never applies to a saturating client, which holds two
+slots or more.
+
+A ready slot is served within 31 cycles of the first cycle it is ready,
+because it reaches the age limit after 16 cycles and only the slots that
+started waiting before it, 15 at most, are served ahead of it from then on.
+A cycle that no slot of a client can use goes to the other clients and is
+not given back in a later round. The scheduler makes up for it, because the
 client keeps the credit for that cycle and takes more slots.
+
+Drain and weight changes
+------------------------
+
+The drain bound of the specification is derived from the largest job, a
+64 x 8 problem with ``OPCODE`` 1, which issues at most ``(m + 3)(n + 1) =
+603`` operations. A slot is served within 31 cycles of being ready, so the
+cycles in which it has an operation ready number at most 32 per issue, or
+19,296. In every other cycle that is not memory time, an operation of the
+job is in flight on one dependency chain, and the longest chain of the job
+is 3,761 cycles: each step waits 24 cycles for the previous step of its row
+and for the same step of the row ahead, a move waits for the write-back of
+the row four places older, and the end of the problem adds the root, the
+exponents, eight back-substitution steps of 31 cycles and the writeback.
+Zero elements only remove operations. The sum, 23,057 cycles, is stated as
+24,576 cycles per job. Waits for a read ID or a write credit that only other
+clients' requests hold are not memory time of the client and are not part of
+the sum, so the 1,519 cycles left over are their margin.
+
+After a ``WEIGHT`` write, every job bound before it leaves its slot within
+the drain bound plus its own memory time, and the jobs bound later follow
+the new shares. With the 100-cycle memory of the measurement, a 64 x 8 job
+makes at most 16 read bursts (nine for the scan and seven for the rows read
+again) and nine data writes, each outstanding for at most 228 cycles (the
+latency and the beats of the 16 read IDs on one channel), which is 5,700
+cycles. One arbiter round (at most 60 weighted grants) and one scheduler
+round (128 issues per unit of weight, at most 7,680 issue cycles) then bring
+the credits and deficits to the new weights. The total, 38,016 cycles, is
+stated as a settling time of 40,000 cycles.
 
 DMA and AXI
 -----------
@@ -290,21 +380,23 @@ DMA and AXI
 Reads use 16 contexts, each one burst of at most eight beats with ARID equal
 to the context number, and context 15 is kept for descriptor fetches. The
 landing buffer is one 256 x 256 single-port RAM behind ``kc_ram_sp``, 16
-entries per slot. A move's read at I+20 has the port, and a row beat that
-meets it waits in a one-entry skid buffer, so ``rready`` falls only while
-that buffer is full. A row burst is requested only for free entries, so a
-landing write never waits for a move.
+entries per slot. A move's read at I+20 is reserved when the move issues
+and has the port. A read-data beat that meets a reserved read goes into a
+one-entry skid buffer, and ``rready`` is low while the skid is full, so four
+moves in consecutive cycles against a streaming burst lose no beat and no
+move reads late. A row counts as landed, and can be moved, only once its
+beat is in the RAM. A row burst is requested only for free entries.
 
 Data beats arrive at I+21 in an eight-entry buffer whose free places are
 handed to the sequencer as write credits. Each beat is written as a
 single-beat burst on ID 0, and its response is matched to the job through
 an in-order queue. A job's data writes are finished when the response of
 its last beat has returned. Records are written on ID 1 + c as in
-``kc_chol``. The DMA counts each client's records from the cycle it takes
-them to their responses and refuses a client's record while that count is
-32, the number of job tags, because the scheduler frees a job's tag as soon
-as its record is taken and the subordinate may hold the responses for any
-time. Records of other clients wait behind the refused record.
+``kc_chol``. The DMA counts each client's open records from the cycle it
+takes them to their responses and reports which clients are at the limit of
+32. The scheduler picks a record only for a client below it, because it frees
+a job's tag as soon as the record is taken and the subordinate may hold the
+responses for any time. Records of the other clients keep being written.
 
 The DMA issues every request as it comes and does not check it against the
 window. The ring range is checked when the client is enabled, and the
@@ -335,9 +427,9 @@ Storage
    * - Landing buffer, 16 slots x 16 rows x 256 bits
      - 65,536 bits
      - single-port RAM, one fakeram7_256x256 under ``KC_RAM_MACROS``
-   * - Context rows, 16 slots x 2 x 9 x 28 bits
-     - 8,064 bits
-     - flops in arrays of 4,096 bits or less
+   * - Context rows, 16 slots x 4 x 9 x 28 bits
+     - 16,128 bits
+     - flops, one array of 64 x 28 bits (1,792 bits) per rotation lane
    * - Diagonal copies, row maxima, reciprocals, residual sums, x, column
        sums of the scan (16 slots x 9 x 37 bits)
      - under 4,096 bits each array, x and the column sums split by column
@@ -367,11 +459,18 @@ level with the 100-cycle memory. None is set from a result.
      - 24,000 cycles
    * - Idle-client latency
      - one 32 x 8 problem from an idle client while three clients saturate,
-       at several injection phases, the worst reported
+       at several injection phases, the worst reported, at equal weights and
+       at 8:4:2:1 with the idle client at weight 1
      - 1.5 times its idle-engine latency
    * - Issue share
      - four saturating clients weighted 4:2:1:1, mixed sizes, 20,000 cycles
      - within 5% of the weights
+   * - Issue share at other weights
+     - the same at 1:1:1:1 and at 8:4:2:1
+     - within 5% of the weights
+   * - Drain
+     - a disabled client's jobs while the other clients saturate
+     - the specification's bound per job
    * - R and z accuracy
      - at least 1,000 random problems with condition number up to 1,000,
        input scales from full range to single digits, against float64 QR

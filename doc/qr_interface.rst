@@ -52,13 +52,13 @@ the table below.
      - 0x4B510001: [31:16] block identifier 0x4B51, [15:8] major version 0,
        [7:0] minor version 1
    * - ``CONFIG`` (0x008)
-     - 0x04200910: [7:0] slots (16), [15:8] rotation lanes (9), [23:16] job
-       tags (32), [31:24] clients (4)
+     - 0x04400910: [7:0] slots (16), [15:8] rotation lanes (9), [23:16] job
+       tags (64), [31:24] clients (4)
    * - ``EPSILON`` (client offset 0x24)
      - [15:0] rank threshold, unsigned, in units of one LSB of A
    * - Drain bound (section "Disable and drain")
-     - 16,384 cycles per job of the disabled client that holds a slot,
-       counted as in ``kc_chol``, with at most 24 dispatched jobs
+     - 24,576 cycles per job of the disabled client that holds a slot,
+       counted as in ``kc_chol``, with at most 48 dispatched jobs
 
 Descriptor
 ----------
@@ -352,12 +352,15 @@ Scheduling and AXI traffic
 --------------------------
 
 Job tags follow the rule of ``kc_chol`` (Kaposvar-CHOL interface
-specification, section "Scheduling and AXI traffic") with 32 tags, at most
-24 held by one client. Jobs run in 16 slots, and a client's share is
+specification, section "Scheduling and AXI traffic") with 64 tags, at most
+48 held by one client. Jobs run in 16 slots, and a client's share is
 counted in issue cycles. Every cycle in which an operation of a client's job
 is issued is charged to that client's deficit, and a descriptor refused
-before dispatch is charged one issue. Issue cycles are shared between the
-slots that have an operation ready, by the weights of their clients.
+before dispatch is charged one issue. The order in which different jobs'
+reads and writes appear on AXI is free.
+
+Slots
+~~~~~
 
 A client with work that holds fewer than two slots is served first, and its
 issue cycles are charged in the same way. A free slot then goes to a client
@@ -367,14 +370,45 @@ work or hold slots. A client that holds two slots or more above its share
 takes a slot only when no other client can. A client whose queue is empty
 while it still holds slots keeps its credit. While any enabled client holds
 no slot, two slots are kept free, and only a job of a client that holds
-none may take them. The order in which different jobs' reads and writes
-appear on AXI is free.
+none may take them. Jobs of one client are bound in ring order.
+
+Issue cycles
+~~~~~~~~~~~~
+
+The block issues at most one operation per cycle, for one of the slots that
+have an operation ready. The slot is chosen by the first of these rules that
+applies:
+
+#. A slot that has waited 16 cycles is served, the one that has waited
+   longest first.
+#. A slot whose client holds no other slot is served. Several such slots
+   take turns.
+#. A client is chosen by weight among the clients with a slot ready, and
+   within it the slot whose job is earliest in the client's ring.
+
+A cycle granted under the second rule is not counted against the client's
+weight in the third. The second rule gives a client at most the issue rate
+of one slot, because it applies only while the client holds a single slot.
+A client that keeps the block loaded holds two slots or more, so the rule
+never changes the shares of saturating clients. The third rule serves first
+the job whose record holds back the client's later records.
 
 A tag is free again in the cycle the DMA takes the job's record into its
 record stage, which holds one record of any client until the write channel
 takes it. The record appears on AW one or more cycles later, so a client can
-be seen on the ports with 25 bound jobs whose records are not yet on AW,
+be seen on the ports with 49 bound jobs whose records are not yet on AW,
 never more.
+
+Weight changes
+~~~~~~~~~~~~~~
+
+A new ``WEIGHT`` applies from the next round of the issue arbiter and of the
+scheduler, and jobs bound before the write keep their slots until they end.
+The issue share settles within 40,000 cycles of the write. While every
+enabled client keeps jobs of mixed sizes waiting for a slot, with a memory
+that answers in 100 cycles, each client's share of the issue cycles over the
+20,000 cycles that start 40,000 cycles after the last ``WEIGHT`` write,
+divided by its share of the weights, lies within 0.95 to 1.05.
 
 Reads
 ~~~~~
@@ -396,10 +430,10 @@ issued only after every data write of that job has had its response.
 Records of one client are written in ring order. Write data outside the
 strobes is zero.
 
-At most 32 records of one client, as many as there are job tags, are
-outstanding at a time. A further record of that client waits until one of
-them has had its response, however long the subordinate holds the
-responses.
+At most 32 records of one client are outstanding at a time. A further
+record of that client waits until one of them has had its response, however
+long the subordinate holds the responses. Records of the other clients are
+written meanwhile.
 
 Every AXI address range, reads and writes alike, lies inside the window of
 the client that owns the request. The block checks each range once, before
@@ -432,8 +466,8 @@ Requests that meet
 
 The outcomes of the table in the section "Requests that meet" of the
 Kaposvar-CHOL interface specification hold for ``kc_qr``, with "a matrix"
-read as "a problem" and ``EPSILON`` sampled when the job is dispatched. In
-addition:
+read as "a problem", ``EPSILON`` sampled when the job is dispatched and a
+``WEIGHT`` write settling as in the section "Weight changes". In addition:
 
 .. list-table::
    :header-rows: 1
