@@ -429,3 +429,75 @@ NumPy model of the first plan's number formats before the RTL was written.
      - Elements are 28 bits and c and s carry 22 fraction bits, which left
        every element within 0.6 LSB on the same kind of problems.
      - ``make check-qr-model`` and ``make qr-accuracy``.
+
+The change to four row contexts per slot, with the issue rules, tags and
+record path that came with it, was reviewed by a reviewer who had no part in
+it and read the requirements and the changed plan, which gave QR-20 to
+QR-24. With two contexts the issue port was busy in 97% to 99.9% of cycles
+under the mixed load of the share tests, but each client's slots offered
+barely more than its share, so the shares followed the slots each client
+held (1.538 for the weight-1 client at 8:4:2:1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QR-20
+     - Slot 0 ends its scan and issues four moves in consecutive cycles
+       while slot 1's eight-beat burst streams. With one skid entry and
+       ``rready`` held high, the beat that meets the second reserved read is
+       lost. Giving the beat priority instead makes a move read its entry a
+       cycle late, and its context write meets the next operation's.
+     - high
+     - A move's landing read is reserved at issue. A meeting beat goes into
+       the one-entry skid and ``rready`` is low while the skid is full. A row
+       counts as landed only once its beat is in the RAM.
+     - ``test_qr_traffic_skid_four_moves`` (``make test-qr-traffic``), the
+       cover points ``skid_four_moves_c``, ``board_four_in_flight_c`` and
+       ``board_youngest_steps_c``, and the assertions that the skid never
+       overflows and that a move reads only a landed entry.
+   * - QR-21
+     - At 8:4:2:1 with the idle client at weight 1, its 32 x 8 job needs 285
+       issues at one cycle in 15, about 4,275 cycles, against about 2,350 on
+       an idle engine, which is 1.9 times against 1.5.
+     - high
+     - A slot whose client holds no other slot is served ahead of the
+       weighted pick and takes no weighted credit. It gains at most one
+       slot's rate, and a saturating client holds two slots or more, so the
+       shares do not change.
+     - ``make qr-latency``, also at 8:4:2:1 with the idle client at weight
+       1, worst of its injection phases.
+   * - QR-22
+     - A weight-4 client's 64 x 8 job at its ring head takes about 4,000
+       cycles even when its job is served first, while its other slots
+       finish about 17 jobs of 16 x 4 behind it. With 24 tags per client it
+       stops dispatching and loses about 10% of its share.
+     - high
+     - 64 tags, at most 48 per client. Open records keep their own limit of
+       32 per client, and a client at that limit never holds back another
+       client's record.
+     - The share tests' count of cycles with a waiting job and no free tag,
+       zero on every seed, and ``test_qr_traffic_records_flow_past_held_client``
+       (``make test-qr-traffic``).
+   * - QR-23
+     - The budgets counted 257 issues for a 32 x 8 solve where moves, loads,
+       reciprocals, back steps and writeback reads make 285, eight chains per
+       row where the move makes nine, and a doubled offer for every problem,
+       while n of 1 and 2 gain little.
+     - low
+     - Budgets corrected to about 19,500 cycles for the batch and about
+       2,350 for the idle latency. A client still short of ready operations
+       would get a staging context or a move overlapped with its row's last
+       step.
+     - ``make qr-perf-batch``, and the share tests' count of cycles in which
+       a client has no operation ready.
+   * - QR-24
+     - The units table still named two row contexts per slot.
+     - low
+     - Corrected.
+     - None needed.

@@ -58,7 +58,9 @@ Top-level suites
        ``test_qr_traffic_disable_drain``, ``test_qr_traffic_read_error``,
        ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``,
        ``test_qr_traffic_write_stall``, ``test_qr_traffic_tag_limit``,
-       ``test_qr_traffic_record_limit``, ``test_qr_traffic_disable_at_dispatch``
+       ``test_qr_traffic_record_limit``, ``test_qr_traffic_disable_at_dispatch``,
+       ``test_qr_traffic_skid_four_moves``,
+       ``test_qr_traffic_records_flow_past_held_client``
 
 Unit testbenches
 ----------------
@@ -157,13 +159,25 @@ Corner cases
    * - AW and W stalled until the write beat buffer is full, AW stalled in
        bursts, and write responses held back for every client
      - ``test_qr_traffic_write_stall``
-   * - One client at its limit of 24 tags
+   * - One client at its limit of 48 tags
      - ``test_qr_traffic_tag_limit``
    * - One client's record responses held for 4,000 cycles while 48
        one-element jobs finish, so its open records reach 32 and the next
        record waits
      - ``test_qr_traffic_record_limit``, which counts the client's records on
        AW against their responses and fails above 32 or below it
+   * - One client's write responses held until it reaches its 32 open
+       records, while the other clients' records must keep reaching AW and
+       their responses
+     - ``test_qr_traffic_records_flow_past_held_client``
+   * - A slot that ends its scan and issues four moves in consecutive cycles
+       while another slot's eight-beat burst streams back to back
+     - ``test_qr_traffic_skid_four_moves``, which fails unless the skid
+       cover point is hit
+   * - An idle client's 32 x 8 job at weight 1 while three clients saturate
+       at 8:4:2:1, served as a lone slot
+     - ``make qr-latency``, at equal weights and at 8:4:2:1, the worst
+       injection phase of each
    * - A disable swept over the dispatch of a job, and disables while jobs
        dispatch back to back
      - ``test_qr_traffic_disable_at_dispatch``
@@ -214,8 +228,18 @@ Invariants
    * - One write per cycle on every context, R-row, residual and landing port
      - the assertions of ``kc_qr_rot``, ``kc_qr_rstore`` and
        ``kc_qr_dma_land``
-   * - A client holds at most 24 tags, each from its dispatch until the DMA
-       takes its record, so at most 25 of its bound jobs have no record on AW
+   * - The landing skid never takes a beat while it is full, and a move reads
+       only an entry whose beat is in the RAM
+     - the skid and entry assertions of ``kc_qr_dma_land``
+   * - A context issues step j only after every older context of its slot
+       has passed step j
+     - the scoreboard assertions of ``kc_qr_seq_board`` and the scoreboard
+       proof
+   * - A client at its limit of open records holds back no record of another
+       client
+     - ``test_qr_traffic_records_flow_past_held_client``
+   * - A client holds at most 48 tags, each from its dispatch until the DMA
+       takes its record, so at most 49 of its bound jobs have no record on AW
      - ``test_qr_traffic_tag_limit``, which counts binds against records
        presented on AW under write responses held up to 1,500 cycles
 
@@ -345,6 +369,12 @@ weights)``, summed over the loaded clients only. The mean number of slots
 each client held, from its bind to the sequencer's job end, is printed
 beside its share.
 
+Two counts per client are printed with the share, over the measured span:
+the cycles in which the client had a job waiting and no free tag, which must
+be zero on every seed, and the cycles in which no slot of the client had an
+operation ready. The second shows whether a client that misses its share
+lacked ready operations or lost the arbitration.
+
 A client is loaded only while it has a job waiting for a slot. A job counts
 as waiting from 400 cycles after the ``TAIL`` write that gave it to the
 block, which leaves time for its descriptor fetch, until its bind. A run in
@@ -359,12 +389,13 @@ the other shares. No problem may be bound for client 1.
 
 The weight-change test writes the new weights while every client has jobs
 in flight and counts the share against them in 16 steps of 2,000 cycles
-from the last write. The interface specification says only that a new
-weight applies from the next scheduling round (Kaposvar-CHOL interface
-specification, section "Requests that meet"), with no bound in cycles. The
-test prints the first step from which every later step stays within 0.90 to
-1.10, and requires that step to start at most 20,000 cycles after the write.
-That limit belongs to the test. Four steps before the write are printed
+from the last write. The interface specification requires each ratio over
+the 20,000 cycles that start 40,000 cycles after the last write to lie within
+0.95 to 1.05 (Kaposvar-CHOL QR engine interface specification, section
+"Weight changes"), and the test must count that window as well. The test prints
+the first step from which every later step stays within 0.90 to 1.10, and
+requires that step to start at most 20,000 cycles after the write. That
+limit belongs to the test. Four steps before the write are printed
 against the old weights, to show how far a settled share moves in one step,
 and the last 20,000 cycles are printed as one window.
 
@@ -456,6 +487,22 @@ table is never hit. ``make coverage-qr`` runs the QR part alone.
 The scheduler's ``slot_reuse_next_cycle_c`` and the sequencer's
 ``seq_rebind_next_c``, a slot bound again in the cycle after its job end, are
 printed with their counts.
+
+Three cover properties of the RTL belong to the four row contexts and the
+landing skid, and like every other cover property they must be hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Event
+   * - ``skid_four_moves_c``
+     - four moves of one slot in consecutive cycles against a streaming
+       burst
+   * - ``board_four_in_flight_c``
+     - all four contexts of a slot in flight at once
+   * - ``board_youngest_steps_c``
+     - the youngest of four contexts issues a step
 
 Unreachable cover properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
