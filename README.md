@@ -83,8 +83,8 @@ findings in `doc/design_review.rst`. The C register header is
 `kc_qr` minimizes ||A x - b|| for INT16 A of m rows and n unknowns with one
 right-hand side. It scans every problem for its largest column norm, shifts
 the input so that norm sits just below 2^26, and applies the rows in order
-to R by Givens rotations with 28-bit elements, two row contexts per slot and
-16 slots in flight on one rotation generator and one nine-lane rotation
+to R by Givens rotations with 28-bit elements, four row contexts per slot
+and 16 slots in flight on one rotation generator and one nine-lane rotation
 array. It returns R and z = Q^T b in INT16 with one exponent chosen after
 rounding, the residual norm, and on request x by back substitution.
 
@@ -99,7 +99,7 @@ rounding, the residual norm, and on request x by back substitution.
                  | jobs                        |scan, |landed     | R and x beats
         +--------v--------+   bind      +------v------v---+      |
         |   kc_qr_sched   |------------>|    kc_qr_seq    |      |
-        | DRR by issues,  |<------------| two contexts per|      |
+        | DRR by issues,  |<------------| 4 contexts per  |      |
         | kept slots      |   job end   | slot, scoreboard|      |
         +-----------------+             +--------+--------+      |
                                                  | one issue per cycle
@@ -124,11 +124,17 @@ rounding, the residual norm, and on request x by back substitution.
   rank-deficient column. R, z and the residual norm are still returned.
 - Back substitution with a 48-bit x and its own exponent.
 - The register file, client rings, issue arbiter, square root, FIFOs, RAM
-  wrappers and reset synchronizer of `kc_chol`, shared and unchanged in
-  behaviour.
-- 32 job tags, DRR charged with the issue cycles each client receives, free
-  slots handed out by weight share after the two-slot guarantee, two slots
-  kept free for a client that holds none.
+  wrappers and reset synchronizer of `kc_chol`, shared. The QR issue rules
+  sit behind parameters of the arbiter that `kc_chol` leaves at their
+  defaults, so `kc_chol` behaves as before.
+- 64 job tags, at most 48 per client, DRR charged with the issue cycles each
+  client receives, free slots handed out by weight share after the two-slot
+  guarantee, two slots kept free for a client that holds none.
+- Issue cycles go first to a slot that has waited 16 cycles, then to a slot
+  whose client holds no other slot, then by weight, and within a client to
+  the job earliest in its ring.
+- At most 32 open records per client, and a client whose write responses
+  are held never holds back the records of the others.
 
 The interface is specified in `doc/qr_interface.rst`, the design in
 `doc/qr_architecture.rst`, and its review findings are in the QR section of
