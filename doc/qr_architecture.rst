@@ -354,10 +354,11 @@ The drain bound of the specification is derived from the largest job, a
 cycles in which it has an operation ready number at most 32 per issue, or
 19,296. In every other cycle that is not memory time, an operation of the
 job is in flight on one dependency chain, and the longest chain of the job
-is 3,761 cycles: each step waits 24 cycles for the previous step of its row
-and for the same step of the row ahead, a move waits for the write-back of
-the row four places older, and the end of the problem adds the root, the
-exponents, eight back-substitution steps of 31 cycles and the writeback.
+is 3,761 cycles. In it each step waits 24 cycles for the previous step of
+its row and for the same step of the row ahead, a move waits for the
+write-back of the row four places older, and the end of the problem adds the
+root, the exponents, eight back-substitution steps of 31 cycles and the
+writeback.
 Zero elements only remove operations. The sum, 23,057 cycles, is stated as
 24,576 cycles per job. Waits for a read ID or a write credit that only other
 clients' requests hold are not memory time of the client and are not part of

@@ -407,8 +407,10 @@ scheduler, and jobs bound before the write keep their slots until they end.
 The issue share settles within 40,000 cycles of the write. While every
 enabled client keeps jobs of mixed sizes waiting for a slot, with a memory
 that answers in 100 cycles, each client's share of the issue cycles over the
-20,000 cycles that start 40,000 cycles after the last ``WEIGHT`` write,
-divided by its share of the weights, lies within 0.95 to 1.05.
+20,000 cycles that follow the settling time of the last ``WEIGHT`` write,
+divided by its share of the weights, lies within 0.95 to 1.05. The
+settling time and the drain bound are derived in the Kaposvar-CHOL QR engine
+architecture, section "Drain and weight changes".
 
 Reads
 ~~~~~
