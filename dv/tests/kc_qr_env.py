@@ -142,11 +142,24 @@ class QrClient(Client):
             self.next_free = self.arena_start
         start = self.next_free
         self.next_free += size
+        job = self.overrun(start, size)
+        if job is not None:
+            raise RuntimeError(f"client {self.index}: arena overran pending tag 0x{job.desc.user_tag:04x}")
+        return start
+
+    def overrun(self, start, size):
+        """The first pending job whose space meets [start, start + size), or None."""
         for _, _, _, job in self.pending:
             for low, high in [job.block] if job.block else qm.job_ranges(job.desc):
                 if start < high and low < start + size:
-                    raise RuntimeError(f"client {self.index}: arena overran pending tag 0x{job.desc.user_tag:04x}")
-        return start
+                    return job
+        return None
+
+    def room(self, task):
+        """Whether the task's rows and outputs fit in the arena now, beside every pending job."""
+        size = BEAT * (task.rows + task.cols + 1)
+        start = self.arena_start if self.next_free + size > self.arena_end else self.next_free
+        return self.overrun(start, size) is None
 
     def pin(self, task):
         """Fix the task's space now, for rules that need its addresses before it is posted."""
@@ -373,6 +386,23 @@ def random_problem(rng, m, n, scale=None):
     a = np.clip(np.round(rng.standard_normal((m, n)) * scale), -32768, 32767).astype(np.int64)
     b = np.clip(np.round(rng.standard_normal(m) * scale), -32768, 32767).astype(np.int64)
     return a, b
+
+
+def arena_limited(client, source):
+    """The source's tasks in order, each held back while the client's arena has no room for it.
+
+    The arena is reused as records retire, so a ring longer than the arena could hold full stays fed.
+    """
+    held = []
+
+    def make():
+        if not held:
+            held.append(source())
+        if held[0] is None or not client.room(held[0]):
+            return None
+        return held.pop()
+
+    return make
 
 
 def records(client):

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 import kc_model as km
 from kc_env import cycle_now
 from kc_measure import Feeder, check_loaded, figure, set_weight, waiting
-from kc_qr_env import STALL_BUDGET, QrClient
+from kc_qr_env import STALL_BUDGET, QrClient, arena_limited
 from test_kc_qr_perf import SHARE_BOUNDS, WARM_UP, WINDOW, enable, probed_env, shaped_tasks
 from test_kc_qr_traffic import SlotProbe, finish
 
@@ -18,6 +18,10 @@ RING = 32
 IDLE_CLIENT = 1
 IDLE_WEIGHT = 15
 
+# a ring of 32 entries left the weight-4 client of three without waiting jobs, so its ring is longer than the
+# arena can fill and a job is posted once retired jobs leave room for it
+THREE_CLIENT_RING = 64
+
 OLD_WEIGHTS = (4, 2, 1, 1)
 NEW_WEIGHTS = (1, 1, 2, 4)
 STEP = 2000
@@ -27,19 +31,20 @@ STEP_BOUNDS = (0.90, 1.10)
 SETTLE_LIMIT = 20000
 
 
-async def saturated(dut, seed, weights, idle=None):
+async def saturated(dut, seed, weights, idle=None, ring=RING):
     """Clients other than idle kept full with mixed shapes and opcodes, after the warm-up."""
     env, probe = await probed_env(dut, seed)
     slots = SlotProbe(env)
-    clients = [QrClient(env, c, RING) for c in range(km.NUM_CLIENTS) if c != idle]
+    clients = [QrClient(env, c, ring) for c in range(km.NUM_CLIENTS) if c != idle]
     for c, weight in enumerate(weights):
         await set_weight(env, c, weight)
     await enable(env, clients)
 
     feeder = Feeder(env, None, budget=STALL_BUDGET)
     for client in clients:
-        feeder.add(client, shaped_tasks(np.random.default_rng([seed, client.index]), 0x1000 * (client.index + 1),
-                                        None, (1, 65), (1, 9)))
+        source = shaped_tasks(np.random.default_rng([seed, client.index]), 0x1000 * (client.index + 1), None,
+                              (1, 65), (1, 9))
+        feeder.add(client, arena_limited(client, source))
     feeder.start(interval=16)
     await ClockCycles(dut.clk, WARM_UP)
     return env, probe, slots, clients, feeder
@@ -126,7 +131,8 @@ async def test_qr_share_weights_8421(dut):
 async def test_qr_share_three_clients(dut):
     # the idle client gets the largest weight, which must not count while it is off
     weights = (4, IDLE_WEIGHT, 2, 1)
-    env, probe, slots, clients, feeder = await saturated(dut, SEED + 2, weights, idle=IDLE_CLIENT)
+    env, probe, slots, clients, feeder = await saturated(dut, SEED + 2, weights, idle=IDLE_CLIENT,
+                                                         ring=THREE_CLIENT_RING)
     await measure_share(env, probe, slots, clients, weights, "three clients 4:2:1")
 
     binds = len(probe.starts[IDLE_CLIENT].cycles)
