@@ -16,6 +16,7 @@ SLOT_START_CLIENT = 40
 ISSUE_SLOT = 13
 SLOT_MASK = 0xF
 CLIENT_MASK = 0x3
+QR_SLOTS = 16
 
 # field offsets of kc_qr_issue_t and kc_qr_bind_t
 QR_ISSUE_BITS = 27
@@ -134,6 +135,90 @@ def qr_points(core):
             raise ValueError(f"{handle._path} has {len(handle)} bits, the probe expects {width}")
     return Points(sequencer.issue_valid_o, sequencer.issue_o, QR_ISSUE_SLOT, scheduler.bind_valid_o, None,
                   scheduler.bind_o, QR_BIND_SLOT, QR_BIND_CLIENT)
+
+
+# nets of the QR scheduler and sequencer that the sharing figures read, with their widths
+QR_SHARE_NETS = (("u_sched", "work", 4), ("u_sched", "tag_ok", 4), ("u_seq", "bound", 16), ("u_seq", "cand", 16),
+                 ("u_seq", "slot_client", 32))
+
+
+class QrShareProbe:
+    """Per client, the cycles in which a job waited for dispatch without a free tag, and those in which the
+    client held a bound slot but none of its slots had an operation ready."""
+
+    def __init__(self, env):
+        self.env = env
+        core = env.dut.u_kc_qr
+        self.nets = []
+        for unit, name, width in QR_SHARE_NETS:
+            handle = getattr(getattr(core, unit), name)
+            if len(handle) != width:
+                raise ValueError(f"{handle._path} has {len(handle)} bits, the probe expects {width}")
+            self.nets.append(handle)
+        self.tag_waits = [Series() for _ in range(km.NUM_CLIENTS)]
+        self.unready = [Series() for _ in range(km.NUM_CLIENTS)]
+        self.unknown = Series()
+        self.masks = {}
+        cocotb.start_soon(self._run())
+
+    def client_masks(self, bound, slot_client):
+        """Bound slots of each client as a bit mask over the slots."""
+        key = (bound, slot_client)
+        masks = self.masks.get(key)
+        if masks is None:
+            masks = [0] * km.NUM_CLIENTS
+            for slot in range(QR_SLOTS):
+                if bound >> slot & 1:
+                    masks[slot_client >> 2 * slot & CLIENT_MASK] |= 1 << slot
+            self.masks[key] = masks
+        return masks
+
+    async def _run(self):
+        dut = self.env.dut
+        work, tag_ok, bound, cand, slot_client = self.nets
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            if value_of(dut.rst_ni) != 1:
+                continue
+            now = cycle_now()
+            values = [value_of(net) for net in (work, tag_ok, bound, cand, slot_client)]
+            if None in values:
+                self.unknown.add(now)
+                continue
+            work_now, tag_now, bound_now, cand_now, owners = values
+
+            # a job at the queue head with no tag to take
+            starved = work_now & ~tag_now
+            for c in range(km.NUM_CLIENTS):
+                if starved >> c & 1:
+                    self.tag_waits[c].add(now)
+
+            # bound slots, none with an operation ready
+            if bound_now:
+                for c, mask in enumerate(self.client_masks(bound_now, owners)):
+                    if mask and not mask & cand_now:
+                        self.unready[c].add(now)
+
+    def tag_wait(self, client, start, end):
+        return self.tag_waits[client].count(start, end)
+
+    def no_ready(self, client, start, end):
+        return self.unready[client].count(start, end)
+
+    def report(self, clients, start, end, label):
+        """Print both counts of every client and fail on a tag wait or an unknown net."""
+        unknown = self.unknown.count(start, end)
+        self.env.check(unknown == 0, f"{label}: the sharing nets were unknown in {unknown} cycles")
+        for client in clients:
+            c = client.index
+            waits = self.tag_wait(c, start, end)
+            figure(f"QR {label} client {c} cycles with a job waiting for dispatch and no free tag",
+                   f"{waits} of {end - start}", 0)
+            figure(f"QR {label} client {c} cycles holding a bound slot with no operation ready",
+                   f"{self.no_ready(c, start, end)} of {end - start}")
+            self.env.check(waits == 0, f"{label}: client {c} had a job waiting for dispatch and no free tag "
+                           f"in {waits} cycles")
 
 
 class Probe:

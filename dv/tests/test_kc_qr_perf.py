@@ -5,8 +5,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now, value_of
-from kc_measure import (CLIENT_MASK, SLOT_MASK, Feeder, Probe, bit, check_loaded, figure, qr_points, set_weight,
-                        steady_memory, waiting)
+from kc_measure import (CLIENT_MASK, SLOT_MASK, Feeder, Probe, QrShareProbe, bit, check_loaded, figure, qr_points,
+                        set_weight, steady_memory, waiting)
 from kc_qr_env import STALL_BUDGET, QrClient, Task, conclude, random_problem, start_env
 
 ROWS, COLS = 32, 8
@@ -121,7 +121,8 @@ async def test_qr_batch_throughput(dut):
     env.check(start is not None and last is not None, "doorbell or last record not seen on the bus")
     if start is not None and last is not None:
         cycles = last - start
-        figure("QR batch cycles", cycles, f"<= {BATCH_TARGET}", "cycles")
+        figure(f"QR batch of {BATCH} problems of {ROWS} x {COLS}, doorbell to last record", cycles,
+               f"<= {BATCH_TARGET}", "cycles")
         binds = probe.starts[0].cycles
         issues = probe.series["issue"].cycles
         figure("QR batch issue rate", issue_rate(probe, start, last + 1))
@@ -208,6 +209,7 @@ async def test_qr_idle_client_latency(dut):
 async def test_qr_weighted_issue_share(dut):
     env, probe = await probed_env(dut, SHARE_SEED)
     spans = SlotSpans(dut)
+    sharing = QrShareProbe(env)
     clients = [QrClient(env, c, SHARE_RING) for c in range(len(WEIGHTS))]
     for client, weight in zip(clients, WEIGHTS):
         await set_weight(env, client.index, weight)
@@ -230,7 +232,7 @@ async def test_qr_weighted_issue_share(dut):
     issues = np.array([probe.issues[c].count(*window) for c in range(len(WEIGHTS))])
     ratios = issues / max(issues.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     env.check(issues.sum() > 0, "no issue in the window")
-    figure(f"QR issue cycles in window, seed {SHARE_SEED}", f"{issues.sum()} of {WINDOW}")
+    figure(f"QR fairness seed {SHARE_SEED} issue cycles in the window of {WINDOW} cycles", issues.sum())
 
     # the most issues the jobs bound in the window can take, taking a client's binds to follow its ring order
     charged = np.array([sum((m + 3) * (n + 1) for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
@@ -238,11 +240,12 @@ async def test_qr_weighted_issue_share(dut):
     charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     low, high = SHARE_BOUNDS
     for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
-        figure(f"QR client {c} weight {weight} issue share",
-               f"{count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
+        figure(f"QR fairness seed {SHARE_SEED} client {c} weight {weight} issue share over weight share",
+               f"{ratio:.3f} from {count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
                f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, never fewer than "
-               f"{waiting(probe, clients[c], *window)[0]} jobs waiting, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
+               f"{waiting(probe, clients[c], *window)[0]} jobs waiting", f"{low:.2f} to {high:.2f}")
         env.check(low <= ratio <= high,
                   f"client {c} weight {weight}: {count} of {issues.sum()} issues, ratio {ratio:.3f}")
+    sharing.report(clients, *window, f"fairness seed {SHARE_SEED}")
     check_loaded(env, probe, clients, *window, "fairness")
     conclude(env, "fairness")

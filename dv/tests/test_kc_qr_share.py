@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 
 import kc_model as km
 from kc_env import cycle_now
-from kc_measure import Feeder, check_loaded, figure, set_weight, waiting
+from kc_measure import Feeder, QrShareProbe, check_loaded, figure, set_weight, waiting
 from kc_qr_env import STALL_BUDGET, QrClient, arena_limited
 from test_kc_qr_perf import SHARE_BOUNDS, WARM_UP, WINDOW, enable, probed_env, shaped_tasks
 from test_kc_qr_traffic import SlotProbe, finish
@@ -30,11 +30,15 @@ STEPS_AFTER = 16
 STEP_BOUNDS = (0.90, 1.10)
 SETTLE_LIMIT = 20000
 
+# settling after a weight change, interface specification section "Scheduling and AXI traffic"
+WEIGHT_SETTLE = 22000
+
 
 async def saturated(dut, seed, weights, idle=None, ring=RING):
     """Clients other than idle kept full with mixed shapes and opcodes, after the warm-up."""
     env, probe = await probed_env(dut, seed)
     slots = SlotProbe(env)
+    sharing = QrShareProbe(env)
     clients = [QrClient(env, c, ring) for c in range(km.NUM_CLIENTS) if c != idle]
     for c, weight in enumerate(weights):
         await set_weight(env, c, weight)
@@ -47,7 +51,7 @@ async def saturated(dut, seed, weights, idle=None, ring=RING):
         feeder.add(client, arena_limited(client, source))
     feeder.start(interval=16)
     await ClockCycles(dut.clk, WARM_UP)
-    return env, probe, slots, clients, feeder
+    return env, probe, slots, sharing, clients, feeder
 
 
 def ratios(probe, clients, weights, start, end):
@@ -79,25 +83,32 @@ def listed(values, form="{}"):
     return ", ".join(form.format(value) for value in values)
 
 
-async def measure_share(env, probe, slots, clients, weights, label):
+async def measure_share(env, probe, slots, sharing, clients, weights, label):
     window = (cycle_now(), cycle_now() + WINDOW)
     await ClockCycles(env.dut.clk, WINDOW)
+    check_share(env, probe, slots, clients, weights, window, label)
+    sharing.report(clients, *window, label)
+    return window
+
+
+def check_share(env, probe, slots, clients, weights, window, label):
+    """Issue share of every client over one window against the bound, with the load check."""
     issues, ratio = ratios(probe, clients, weights, *window)
     held, peak = slot_use(slots, *window)
     env.check(issues.sum() > 0, f"{label}: no issue in the window")
-    figure(f"QR {label} issue cycles in window", f"{issues.sum()} of {WINDOW}, at most {peak} slots held at once")
+    figure(f"QR {label} issue cycles in the window of {WINDOW} cycles",
+           f"{issues.sum()}, at most {peak} slots held at once")
 
     low, high = SHARE_BOUNDS
     for client, count, value in zip(clients, issues, ratio):
         c = client.index
-        figure(f"QR {label} client {c} weight {weights[c]} issue share",
-               f"{count} issues, {probe.starts[c].count(*window)} problems bound, {held[c]:.1f} slots held, "
-               f"never fewer than {waiting(probe, client, *window)[0]} waiting, ratio {value:.3f}",
+        figure(f"QR {label} client {c} weight {weights[c]} issue share over weight share",
+               f"{value:.3f} from {count} issues, {probe.starts[c].count(*window)} problems bound, "
+               f"{held[c]:.1f} slots held, never fewer than {waiting(probe, client, *window)[0]} jobs waiting",
                f"{low:.2f} to {high:.2f}")
         env.check(low <= value <= high,
                   f"{label}: client {c} weight {weights[c]}: {count} of {issues.sum()} issues, ratio {value:.3f}")
     check_loaded(env, probe, clients, *window, label)
-    return window
 
 
 async def close(env, slots, feeder, clients, label):
@@ -114,16 +125,16 @@ async def close(env, slots, feeder, clients, label):
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_qr_share_equal_weights(dut):
     weights = (1, 1, 1, 1)
-    env, probe, slots, clients, feeder = await saturated(dut, SEED, weights)
-    await measure_share(env, probe, slots, clients, weights, "weights 1:1:1:1")
+    env, probe, slots, sharing, clients, feeder = await saturated(dut, SEED, weights)
+    await measure_share(env, probe, slots, sharing, clients, weights, "weights 1:1:1:1")
     await close(env, slots, feeder, clients, "equal weights")
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_qr_share_weights_8421(dut):
     weights = (8, 4, 2, 1)
-    env, probe, slots, clients, feeder = await saturated(dut, SEED + 1, weights)
-    await measure_share(env, probe, slots, clients, weights, "weights 8:4:2:1")
+    env, probe, slots, sharing, clients, feeder = await saturated(dut, SEED + 1, weights)
+    await measure_share(env, probe, slots, sharing, clients, weights, "weights 8:4:2:1")
     await close(env, slots, feeder, clients, "weights 8:4:2:1")
 
 
@@ -131,9 +142,9 @@ async def test_qr_share_weights_8421(dut):
 async def test_qr_share_three_clients(dut):
     # the idle client gets the largest weight, which must not count while it is off
     weights = (4, IDLE_WEIGHT, 2, 1)
-    env, probe, slots, clients, feeder = await saturated(dut, SEED + 2, weights, idle=IDLE_CLIENT,
-                                                         ring=THREE_CLIENT_RING)
-    await measure_share(env, probe, slots, clients, weights, "three clients 4:2:1")
+    env, probe, slots, sharing, clients, feeder = await saturated(dut, SEED + 2, weights, idle=IDLE_CLIENT,
+                                                                  ring=THREE_CLIENT_RING)
+    await measure_share(env, probe, slots, sharing, clients, weights, "three clients 4:2:1")
 
     binds = len(probe.starts[IDLE_CLIENT].cycles)
     figure("QR three clients, problems bound for the disabled client", binds, 0)
@@ -143,7 +154,7 @@ async def test_qr_share_three_clients(dut):
 
 @cocotb.test(timeout_time=6000, timeout_unit="us")
 async def test_qr_share_weight_change(dut):
-    env, probe, slots, clients, feeder = await saturated(dut, SEED + 3, OLD_WEIGHTS)
+    env, probe, slots, sharing, clients, feeder = await saturated(dut, SEED + 3, OLD_WEIGHTS)
     low, high = STEP_BOUNDS
 
     # steps before the write, against the old weights, for the spread of a settled share
@@ -151,8 +162,8 @@ async def test_qr_share_weight_change(dut):
     await ClockCycles(dut.clk, STEP * STEPS_BEFORE)
     for k in range(STEPS_BEFORE):
         issues, ratio = ratios(probe, clients, OLD_WEIGHTS, start + k * STEP, start + (k + 1) * STEP)
-        figure(f"QR weight change, old weights, step {k - STEPS_BEFORE}",
-               f"issues {listed(issues)}, ratios {listed(ratio, '{:.3f}')}")
+        figure(f"QR weight change, issue share over old weight share, step {k - STEPS_BEFORE} of {STEP} cycles",
+               f"{listed(ratio, '{:.3f}')} from issues {listed(issues)}")
 
     # new weights while every client has jobs in flight
     async with feeder.lock:
@@ -163,6 +174,7 @@ async def test_qr_share_weight_change(dut):
         for client, weight in zip(clients, NEW_WEIGHTS):
             await set_weight(env, client.index, weight)
     written = cycle_now()
+    settled_window = (written + WEIGHT_SETTLE, written + WEIGHT_SETTLE + WINDOW)
     await ClockCycles(dut.clk, STEP * STEPS_AFTER)
 
     inside = []
@@ -171,25 +183,30 @@ async def test_qr_share_weight_change(dut):
         issues, ratio = ratios(probe, clients, NEW_WEIGHTS, *step)
         held, _ = slot_use(slots, *step)
         inside.append(all(low <= r <= high for r in ratio))
-        figure(f"QR weight change, new weights, step {k}",
-               f"cycles {k * STEP} to {(k + 1) * STEP} after the write, issues {listed(issues)}, slots held "
-               f"{listed(held, '{:.1f}')}, ratios {listed(ratio, '{:.3f}')}", f"{low:.2f} to {high:.2f}")
+        figure(f"QR weight change, issue share over new weight share, cycles {k * STEP} to {(k + 1) * STEP} "
+               f"after the write", f"{listed(ratio, '{:.3f}')} from issues {listed(issues)}, slots held "
+               f"{listed(held, '{:.1f}')}", f"{low:.2f} to {high:.2f}")
     end = written + STEP * STEPS_AFTER
     check_loaded(env, probe, clients, written, end, "weight change")
 
     # the first step from which every later step stays inside the bound
     settled = next((k for k in range(STEPS_AFTER) if all(inside[k:])), None)
+    name = f"QR weight change, start of the steps that all stay within {low:.2f} to {high:.2f} of the new weights"
     if settled is None:
-        figure("QR weight change, share settled", f"not by the last step, {STEP * STEPS_AFTER} cycles after the write",
-               f"<= {SETTLE_LIMIT} cycles")
+        figure(name, f"none by the last step, {STEP * STEPS_AFTER} cycles after the write", f"<= {SETTLE_LIMIT} cycles")
     else:
-        figure("QR weight change, share settled", f"from step {settled}, {settled * STEP} cycles after the write",
-               f"<= {SETTLE_LIMIT} cycles")
+        figure(name, f"step {settled}, {settled * STEP} cycles after the write", f"<= {SETTLE_LIMIT} cycles")
     env.check(settled is not None and settled * STEP <= SETTLE_LIMIT,
               f"weight change: share inside {low:.2f} to {high:.2f} of the new weights in steps {inside}")
 
     # the last 20,000 cycles as one window, to tell a slow change from a wrong share
     issues, ratio = ratios(probe, clients, NEW_WEIGHTS, end - WINDOW, end)
-    figure("QR weight change, new weights, last window of 20,000 cycles",
-           f"issues {listed(issues)}, ratios {listed(ratio, '{:.3f}')}")
+    figure(f"QR weight change, issue share over new weight share, cycles {end - written - WINDOW} to "
+           f"{end - written} after the write", f"{listed(ratio, '{:.3f}')} from issues {listed(issues)}")
+
+    # the share one settling time after the write, against the bound of a settled share
+    await ClockCycles(dut.clk, settled_window[1] - cycle_now())
+    check_share(env, probe, slots, clients, NEW_WEIGHTS, settled_window,
+                f"weight change, new weights from {WEIGHT_SETTLE} cycles after the write")
+    sharing.report(clients, start, settled_window[1], "weight change, whole run after the warm-up")
     await close(env, slots, feeder, clients, "weight change")
