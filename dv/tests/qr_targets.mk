@@ -15,6 +15,7 @@ qr-perf-batch: QR_TEST = test_qr_batch_throughput
 qr-perf-batch: venv
 	$(call qr_target,test_kc_qr_perf,qr_perf_batch)
 
+# the pattern also selects test_qr_idle_client_latency_weighted
 qr-latency: QR_TEST = test_qr_idle_client_latency
 qr-latency: venv
 	$(call qr_target,test_kc_qr_perf,qr_latency)

@@ -19,6 +19,7 @@ SPARE_RING = 16
 LOAD_RING, IDLE_RING = 16, 4
 PHASES, PHASE_STEP = 12, 89
 LATENCY_BOUND = 1.5
+LATENCY_WEIGHTS = (8, 4, 2, 1)
 WARM_UP = 4000
 
 WEIGHTS = (4, 2, 1, 1)
@@ -154,21 +155,24 @@ async def timed_job(env, probe, client, task):
     return None if written is None else written - rung
 
 
-@cocotb.test(timeout_time=3000, timeout_unit="us")
-async def test_qr_idle_client_latency(dut):
+async def idle_client_latency(dut, weights=None):
     env, probe = await probed_env(dut, 1201)
     rng = env.rng
     loaded = [QrClient(env, c, LOAD_RING) for c in range(3)]
     idle = QrClient(env, 3, IDLE_RING)
+    if weights is not None:
+        for c, weight in enumerate(weights):
+            await set_weight(env, c, weight)
     await enable(env, loaded + [idle])
     a, b = random_problem(rng, ROWS, COLS)
     tags = iter(range(0xE000, 0xF000))
+    label = "" if weights is None else f", weights {':'.join(str(w) for w in weights)}"
 
     # same problem on an empty engine
     reference = await timed_job(env, probe, idle, Task(a, b, 1, next(tags)))
     env.check(reference is not None, "idle-engine latency not measured")
     reference = reference or 1
-    figure("QR idle-engine latency", reference, unit="cycles")
+    figure(f"QR idle-engine latency of a {ROWS} x {COLS} problem{label}", reference, unit="cycles")
     limit = LATENCY_BOUND * reference
 
     # three saturating clients
@@ -194,15 +198,26 @@ async def test_qr_idle_client_latency(dut):
     await feeder.drain()
 
     lowest = min(feeder.lowest_level(c.index, first, last) for c in loaded)
-    figure("QR loaded issue rate", issue_rate(probe, first, last))
-    figure("QR lowest loaded ring level", f"{lowest} entries")
+    figure(f"QR loaded issue rate during the phases{label}", issue_rate(probe, first, last))
+    figure(f"QR lowest loaded ring level during the phases{label}", f"{lowest} entries", "at least 1")
     env.check(lowest > 0, f"a loaded ring ran empty during the phases, lowest level {lowest}")
     worst = max(latencies, default=0)
-    figure("QR worst loaded latency", f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases",
-           f"<= {limit:.0f} cycles")
+    figure(f"QR worst latency of the idle client's {ROWS} x {COLS} problem under three saturating clients{label}",
+           f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases", f"<= {limit:.0f} cycles")
     env.check(len(latencies) == PHASES, f"{len(latencies)} of {PHASES} phases measured")
     env.check(worst <= limit, f"worst loaded latency {worst} cycles, limit {limit:.0f}")
     conclude(env, "latency")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_idle_client_latency(dut):
+    await idle_client_latency(dut)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_idle_client_latency_weighted(dut):
+    # the idle client at the lowest weight, beside 8:4:2 on the saturating clients
+    await idle_client_latency(dut, LATENCY_WEIGHTS)
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
