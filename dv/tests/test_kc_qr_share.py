@@ -18,9 +18,9 @@ RING = 32
 IDLE_CLIENT = 1
 IDLE_WEIGHT = 15
 
-# a ring of 32 entries left the weight-4 client of three without waiting jobs, so its ring is longer than the
-# arena can fill and a job is posted once retired jobs leave room for it
-THREE_CLIENT_RING = 64
+# a ring of 32 entries left the weight-4 client of three without waiting jobs. The 47 open entries of this one
+# stay below the 48 tags one client may hold, and a job is posted once retired jobs leave room for it in the arena.
+THREE_CLIENT_RING = 48
 
 OLD_WEIGHTS = (4, 2, 1, 1)
 NEW_WEIGHTS = (1, 1, 2, 4)
