@@ -213,9 +213,9 @@ class QrShareProbe:
         for client in clients:
             c = client.index
             waits = self.tag_wait(c, start, end)
-            figure(f"QR {label} client {c} cycles with a job waiting for dispatch and no free tag",
+            figure(f"QR {label}, client {c} cycles with a job waiting for dispatch and no free tag",
                    f"{waits} of {end - start}", 0)
-            figure(f"QR {label} client {c} cycles holding a bound slot with no operation ready",
+            figure(f"QR {label}, client {c} cycles holding a bound slot with no operation ready",
                    f"{self.no_ready(c, start, end)} of {end - start}")
             self.env.check(waits == 0, f"{label}: client {c} had a job waiting for dispatch and no free tag "
                            f"in {waits} cycles")

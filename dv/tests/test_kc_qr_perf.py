@@ -247,7 +247,7 @@ async def test_qr_weighted_issue_share(dut):
     issues = np.array([probe.issues[c].count(*window) for c in range(len(WEIGHTS))])
     ratios = issues / max(issues.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     env.check(issues.sum() > 0, "no issue in the window")
-    figure(f"QR fairness seed {SHARE_SEED} issue cycles in the window of {WINDOW} cycles", issues.sum())
+    figure(f"QR fairness seed {SHARE_SEED}, issue cycles in the window of {WINDOW} cycles", issues.sum())
 
     # the most issues the jobs bound in the window can take, taking a client's binds to follow its ring order
     charged = np.array([sum((m + 3) * (n + 1) for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
@@ -255,7 +255,7 @@ async def test_qr_weighted_issue_share(dut):
     charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     low, high = SHARE_BOUNDS
     for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
-        figure(f"QR fairness seed {SHARE_SEED} client {c} weight {weight} issue share over weight share",
+        figure(f"QR fairness seed {SHARE_SEED}, client {c} weight {weight} issue share over weight share",
                f"{ratio:.3f} from {count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
                f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, never fewer than "
                f"{waiting(probe, clients[c], *window)[0]} jobs waiting", f"{low:.2f} to {high:.2f}")

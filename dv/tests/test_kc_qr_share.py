@@ -96,13 +96,13 @@ def check_share(env, probe, slots, clients, weights, window, label):
     issues, ratio = ratios(probe, clients, weights, *window)
     held, peak = slot_use(slots, *window)
     env.check(issues.sum() > 0, f"{label}: no issue in the window")
-    figure(f"QR {label} issue cycles in the window of {WINDOW} cycles",
+    figure(f"QR {label}, issue cycles in the window of {WINDOW} cycles",
            f"{issues.sum()}, at most {peak} slots held at once")
 
     low, high = SHARE_BOUNDS
     for client, count, value in zip(clients, issues, ratio):
         c = client.index
-        figure(f"QR {label} client {c} weight {weights[c]} issue share over weight share",
+        figure(f"QR {label}, client {c} weight {weights[c]} issue share over weight share",
                f"{value:.3f} from {count} issues, {probe.starts[c].count(*window)} problems bound, "
                f"{held[c]:.1f} slots held, never fewer than {waiting(probe, client, *window)[0]} jobs waiting",
                f"{low:.2f} to {high:.2f}")
@@ -207,6 +207,6 @@ async def test_qr_share_weight_change(dut):
     # the share one settling time after the write, against the bound of a settled share
     await ClockCycles(dut.clk, settled_window[1] - cycle_now())
     check_share(env, probe, slots, clients, NEW_WEIGHTS, settled_window,
-                f"weight change, new weights from {WEIGHT_SETTLE} cycles after the write")
-    sharing.report(clients, start, settled_window[1], "weight change, whole run after the warm-up")
+                f"weight change, {WEIGHT_SETTLE} to {WEIGHT_SETTLE + WINDOW} cycles after the write")
+    sharing.report(clients, start, settled_window[1], "weight change, from the warm-up to the end of the window")
     await close(env, slots, feeder, clients, "weight change")
