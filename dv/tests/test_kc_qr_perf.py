@@ -5,8 +5,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kc_env import BEAT, MEM_BASE, MEM_SIZE, cycle_now, value_of
-from kc_measure import (CLIENT_MASK, SLOT_MASK, Feeder, Probe, bit, check_loaded, figure, qr_points, set_weight,
-                        steady_memory, waiting)
+from kc_measure import (CLIENT_MASK, SLOT_MASK, Feeder, Probe, QrShareProbe, bit, check_loaded, figure, qr_points,
+                        set_weight, steady_memory, waiting)
 from kc_qr_env import STALL_BUDGET, QrClient, Task, conclude, random_problem, start_env
 
 ROWS, COLS = 32, 8
@@ -19,6 +19,7 @@ SPARE_RING = 16
 LOAD_RING, IDLE_RING = 16, 4
 PHASES, PHASE_STEP = 12, 89
 LATENCY_BOUND = 1.5
+LATENCY_WEIGHTS = (8, 4, 2, 1)
 WARM_UP = 4000
 
 WEIGHTS = (4, 2, 1, 1)
@@ -121,7 +122,8 @@ async def test_qr_batch_throughput(dut):
     env.check(start is not None and last is not None, "doorbell or last record not seen on the bus")
     if start is not None and last is not None:
         cycles = last - start
-        figure("QR batch cycles", cycles, f"<= {BATCH_TARGET}", "cycles")
+        figure(f"QR batch of {BATCH} problems of {ROWS} x {COLS}, doorbell to last record", cycles,
+               f"<= {BATCH_TARGET}", "cycles")
         binds = probe.starts[0].cycles
         issues = probe.series["issue"].cycles
         figure("QR batch issue rate", issue_rate(probe, start, last + 1))
@@ -153,21 +155,24 @@ async def timed_job(env, probe, client, task):
     return None if written is None else written - rung
 
 
-@cocotb.test(timeout_time=3000, timeout_unit="us")
-async def test_qr_idle_client_latency(dut):
+async def idle_client_latency(dut, weights=None):
     env, probe = await probed_env(dut, 1201)
     rng = env.rng
     loaded = [QrClient(env, c, LOAD_RING) for c in range(3)]
     idle = QrClient(env, 3, IDLE_RING)
+    if weights is not None:
+        for c, weight in enumerate(weights):
+            await set_weight(env, c, weight)
     await enable(env, loaded + [idle])
     a, b = random_problem(rng, ROWS, COLS)
     tags = iter(range(0xE000, 0xF000))
+    label = "" if weights is None else f", weights {':'.join(str(w) for w in weights)}"
 
     # same problem on an empty engine
     reference = await timed_job(env, probe, idle, Task(a, b, 1, next(tags)))
     env.check(reference is not None, "idle-engine latency not measured")
     reference = reference or 1
-    figure("QR idle-engine latency", reference, unit="cycles")
+    figure(f"QR idle-engine latency of a {ROWS} x {COLS} problem{label}", reference, unit="cycles")
     limit = LATENCY_BOUND * reference
 
     # three saturating clients
@@ -193,21 +198,33 @@ async def test_qr_idle_client_latency(dut):
     await feeder.drain()
 
     lowest = min(feeder.lowest_level(c.index, first, last) for c in loaded)
-    figure("QR loaded issue rate", issue_rate(probe, first, last))
-    figure("QR lowest loaded ring level", f"{lowest} entries")
+    figure(f"QR loaded issue rate during the phases{label}", issue_rate(probe, first, last))
+    figure(f"QR lowest loaded ring level during the phases{label}", f"{lowest} entries", "at least 1")
     env.check(lowest > 0, f"a loaded ring ran empty during the phases, lowest level {lowest}")
     worst = max(latencies, default=0)
-    figure("QR worst loaded latency", f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases",
-           f"<= {limit:.0f} cycles")
+    figure(f"QR worst latency of the idle client's {ROWS} x {COLS} problem under three saturating clients{label}",
+           f"{worst} cycles, {worst / reference:.2f} x idle over {len(latencies)} phases", f"<= {limit:.0f} cycles")
     env.check(len(latencies) == PHASES, f"{len(latencies)} of {PHASES} phases measured")
     env.check(worst <= limit, f"worst loaded latency {worst} cycles, limit {limit:.0f}")
     conclude(env, "latency")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_idle_client_latency(dut):
+    await idle_client_latency(dut)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_qr_idle_client_latency_weighted(dut):
+    # the idle client at the lowest weight, beside 8:4:2 on the saturating clients
+    await idle_client_latency(dut, LATENCY_WEIGHTS)
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_qr_weighted_issue_share(dut):
     env, probe = await probed_env(dut, SHARE_SEED)
     spans = SlotSpans(dut)
+    sharing = QrShareProbe(env)
     clients = [QrClient(env, c, SHARE_RING) for c in range(len(WEIGHTS))]
     for client, weight in zip(clients, WEIGHTS):
         await set_weight(env, client.index, weight)
@@ -230,7 +247,7 @@ async def test_qr_weighted_issue_share(dut):
     issues = np.array([probe.issues[c].count(*window) for c in range(len(WEIGHTS))])
     ratios = issues / max(issues.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     env.check(issues.sum() > 0, "no issue in the window")
-    figure(f"QR issue cycles in window, seed {SHARE_SEED}", f"{issues.sum()} of {WINDOW}")
+    figure(f"QR fairness seed {SHARE_SEED}, issue cycles in the window of {WINDOW} cycles", issues.sum())
 
     # the most issues the jobs bound in the window can take, taking a client's binds to follow its ring order
     charged = np.array([sum((m + 3) * (n + 1) for cycle, (m, n) in zip(probe.starts[c].cycles, source.shapes)
@@ -238,11 +255,12 @@ async def test_qr_weighted_issue_share(dut):
     charge_ratios = charged / max(charged.sum(), 1) / (np.array(WEIGHTS) / sum(WEIGHTS))
     low, high = SHARE_BOUNDS
     for c, (weight, count, ratio) in enumerate(zip(WEIGHTS, issues, ratios)):
-        figure(f"QR client {c} weight {weight} issue share",
-               f"{count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
+        figure(f"QR fairness seed {SHARE_SEED}, client {c} weight {weight} issue share over weight share",
+               f"{ratio:.3f} from {count} issues, {probe.starts[c].count(*window)} problems bound, charge ratio "
                f"{charge_ratios[c]:.3f}, {spans.busy(c, window):.1f} slots busy, never fewer than "
-               f"{waiting(probe, clients[c], *window)[0]} jobs waiting, ratio {ratio:.3f}", f"{low:.2f} to {high:.2f}")
+               f"{waiting(probe, clients[c], *window)[0]} jobs waiting", f"{low:.2f} to {high:.2f}")
         env.check(low <= ratio <= high,
                   f"client {c} weight {weight}: {count} of {issues.sum()} issues, ratio {ratio:.3f}")
+    sharing.report(clients, *window, f"fairness seed {SHARE_SEED}")
     check_loaded(env, probe, clients, *window, "fairness")
     conclude(env, "fairness")
