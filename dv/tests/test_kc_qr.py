@@ -42,9 +42,10 @@ async def test_qr_id_and_config(dut):
     env = await start_env(dut, 101)
     id_value = await env.read_reg(km.REG_ID, label="ID: ")
     config = await env.read_reg(km.REG_CONFIG, label="CONFIG: ")
-    env.check(id_value == 0x4B510001, f"ID 0x{id_value:08x}")
+    env.check(id_value == qm.ID_VALUE, f"ID 0x{id_value:08x}")
     fields = [config >> shift & 0xFF for shift in (0, 8, 16, 24)]
-    env.check(fields == [16, 9, 32, 4], f"CONFIG fields slots, lanes, tags, clients = {fields}")
+    expected = [qm.SLOTS, qm.LANES, qm.JOB_TAGS, km.NUM_CLIENTS]
+    env.check(fields == expected, f"CONFIG fields slots, lanes, tags, clients = {fields}, expected {expected}")
     await compare_registers(env, "reset: ")
 
     # refused writes leave the read-only words alone

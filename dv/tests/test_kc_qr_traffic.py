@@ -14,12 +14,11 @@ JOBS = 130
 SPANS = 3
 SLOT_BITS = 4
 HALT_BITS = 0x34
-TAGS_PER_CLIENT = 24
-RECORDS_OPEN = 32
 RECORD_HOLD = 4000
+TAG_LIMIT_JOBS = 60
 
 # kc_qr_bind_t from its top bit down
-BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
+BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
                ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
 
 
@@ -555,7 +554,7 @@ async def test_qr_traffic_write_stall(dut):
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_qr_traffic_tag_limit(dut):
-    env, rng, clients, probe = await traffic(dut, 1751, 4, ring_size=32)
+    env, rng, clients, probe = await traffic(dut, 1751, 4, ring_size=64)
 
     # late responses keep the tags of client 0 after its single-beat jobs end
     memory = env.memory
@@ -576,7 +575,7 @@ async def test_qr_traffic_tag_limit(dut):
                 presented = None
 
     watch = cocotb.start_soon(record_issues())
-    tasks = [problem_of(rng, 0x17C0 + i, int(rng.integers(1, 5)), 1, opcode=0) for i in range(30)]
+    tasks = [problem_of(rng, 0x17C0 + i, int(rng.integers(1, 5)), 1, opcode=0) for i in range(TAG_LIMIT_JOBS)]
     await run_batch(env, clients[0], tasks, STALL_BUDGET)
     watch.cancel()
     memory.b_jitter = 0
@@ -590,9 +589,13 @@ async def test_qr_traffic_tag_limit(dut):
     env.log.info(f"tag limit: client 0 had {most} jobs bound without a record on AW at cycle {when}, binds "
                  f"{[bind for bind in binds if when - 200 <= bind <= when]} and records presented "
                  f"{[issue for issue in issued if when - 200 <= issue <= when + 20]} near it")
-    env.check(most <= TAGS_PER_CLIENT + 1,
-              f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {TAGS_PER_CLIENT + 1} allowed")
-    env.check(len(clients[0].results) == 30, "tag limit: records missing")
+    limit = qm.TAGS_PER_CLIENT + 1
+    figure("QR jobs of one client bound without a record on AW", most, f"{qm.TAGS_PER_CLIENT} to {limit}")
+    env.check(most <= limit, f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {limit} "
+              f"allowed")
+    env.check(most >= qm.TAGS_PER_CLIENT, f"tag limit: client 0 had at most {most} jobs bound without a record on "
+              f"AW, so its {qm.TAGS_PER_CLIENT} tags were never all held")
+    env.check(len(clients[0].results) == TAG_LIMIT_JOBS, "tag limit: records missing")
     await finish(env, probe, clients, "tag limit")
 
 
@@ -614,9 +617,10 @@ async def test_qr_traffic_record_limit(dut):
         if event[2] == record_id and event[1] in ("aw", "b"):
             level += 1 if event[1] == "aw" else -1
             most = max(most, level)
-    figure("QR records of one client open at once, responses held", most, f"at most {RECORDS_OPEN}")
-    env.check(most <= RECORDS_OPEN, f"record limit: {most} records of client 0 open, at most {RECORDS_OPEN} allowed")
-    env.check(most == RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
+    figure("QR records of one client open at once, responses held", most, f"at most {qm.RECORDS_OPEN}")
+    env.check(most <= qm.RECORDS_OPEN, f"record limit: {most} records of client 0 open, at most {qm.RECORDS_OPEN} "
+              f"allowed")
+    env.check(most == qm.RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
     env.check(len(client.results) == len(tasks), "record limit: records missing")
     await finish(env, probe, clients, "record limit")
 
