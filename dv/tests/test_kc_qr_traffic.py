@@ -18,8 +18,8 @@ RECORD_HOLD = 4000
 TAG_LIMIT_JOBS = 60
 
 # kc_qr_bind_t from its top bit down
-BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
-               ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
+BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7),
+               ("cols", 4), ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
 
 
 def unpack(value, fields):
@@ -42,14 +42,18 @@ class SlotProbe:
         self.end_valid = sequencer.job_end_valid_o
         self.end = sequencer.job_end_o
         width = sum(w for _, w in BIND_FIELDS)
-        env.check(len(self.bind.value) == width, f"bind_o is {len(self.bind.value)} bits, kc_qr_bind_t has {width}")
         self.end_shift = len(self.end.value) - SLOT_BITS
         self.held = {}
         self.last = {}
         self.jobs = []
         self.reuses = []
         self.same_cycle = 0
-        cocotb.start_soon(self._run())
+
+        # a bind that cannot be decoded is reported once and not sampled
+        self.usable = len(self.bind.value) == width
+        env.check(self.usable, f"bind_o is {len(self.bind.value)} bits, kc_qr_bind_t has {width}")
+        if self.usable:
+            cocotb.start_soon(self._run())
 
     async def _run(self):
         dut = self.env.dut
@@ -107,11 +111,12 @@ async def finish(env, probe, clients, label):
     await ClockCycles(env.dut.clk, 2)
 
     # every record of these tests comes from a job that held a slot
-    for client in clients:
-        ended = len(probe.of_client(client.index))
-        env.check(ended == len(client.results), f"{label}: client {client.index} has {ended} job ends for "
-                  f"{len(client.results)} records")
-    env.check(not probe.held, f"{label}: slots {sorted(probe.held)} still held at the end")
+    if probe is not None and probe.usable:
+        for client in clients:
+            ended = len(probe.of_client(client.index))
+            env.check(ended == len(client.results), f"{label}: client {client.index} has {ended} job ends for "
+                      f"{len(client.results)} records")
+        env.check(not probe.held, f"{label}: slots {sorted(probe.held)} still held at the end")
     for c in range(km.NUM_CLIENTS):
         for offset in km.CLIENT_REGISTERS.values():
             await env.read_reg(km.client_address(c, offset), label=f"{label} end: ")
@@ -693,3 +698,4 @@ async def test_qr_traffic_disable_at_dispatch(dut):
     env.log.info(f"disable at dispatch: {disables} disables while jobs dispatched")
     env.check(disables >= 10, f"disable at dispatch: only {disables} disables before the batch ended")
     await finish(env, probe, clients, "disable at dispatch")
+
