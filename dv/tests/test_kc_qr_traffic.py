@@ -16,6 +16,9 @@ SLOT_BITS = 4
 HALT_BITS = 0x34
 RECORD_HOLD = 4000
 TAG_LIMIT_JOBS = 60
+HELD_JOBS = 60
+HELD_OTHER_JOBS = 16
+HELD_HOLD = 30000
 
 # kc_qr_bind_t from its top bit down
 BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7),
@@ -699,3 +702,88 @@ async def test_qr_traffic_disable_at_dispatch(dut):
     env.check(disables >= 10, f"disable at dispatch: only {disables} disables before the batch ended")
     await finish(env, probe, clients, "disable at dispatch")
 
+
+class OpenRecords:
+    """Records of one client on AW that have had no response, from the ports at every clock."""
+
+    def __init__(self, env, client):
+        self.env = env
+        self.awid = 1 + client.index
+        self.level = 0
+        self.most = 0
+        self.changes = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            level = self.level
+            if value_of(dut.m_axi_awvalid) == 1 and value_of(dut.m_axi_awready) == 1:
+                level += value_of(dut.m_axi_awid) == self.awid
+            if value_of(dut.m_axi_bvalid) == 1 and value_of(dut.m_axi_bready) == 1:
+                level -= value_of(dut.m_axi_bid) == self.awid
+            if level != self.level:
+                self.level = level
+                self.most = max(self.most, level)
+                self.changes.append((cycle_now(), level))
+
+    def reached(self, level):
+        return next((cycle for cycle, seen in self.changes if seen == level), None)
+
+    def left(self, level, since):
+        return next((cycle for cycle, seen in self.changes if cycle > since and seen != level), None)
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_traffic_held_client(dut):
+    env, rng, clients = await setup(dut, 1791, 4, 64)
+    held_client, others = clients[0], clients[1:]
+    records_open = OpenRecords(env, held_client)
+    env.monitor.trace = []
+
+    # client 0 fills its open records with one-element jobs and keeps its tags busy behind them
+    release = cycle_now() + HELD_HOLD
+    env.memory.hold_responses(1 + held_client.index, release)
+    for index in range(HELD_JOBS):
+        held_client.post(problem_of(rng, 0x1B00 + index, 1, 1, opcode=0))
+    await held_client.ring_doorbell()
+    while records_open.reached(qm.RECORDS_OPEN) is None and cycle_now() < release:
+        await ClockCycles(dut.clk, 20)
+    full = records_open.reached(qm.RECORDS_OPEN)
+    env.check(full is not None, f"held client: only {records_open.most} records of client 0 opened in "
+              f"{HELD_HOLD} cycles")
+    full = full or cycle_now()
+
+    # the other clients run whole batches while client 0 is stuck at its limit
+    batches = [(client, good_tasks(rng, HELD_OTHER_JOBS, 0x1C00 + 0x100 * client.index, rows=(1, 33)))
+               for client in others]
+    await run_together(env, batches, HELD_HOLD + STALL_BUDGET)
+    done = cycle_now()
+    written = [sum(1 for event in env.monitor.trace if event[1] == "aw" and event[2] == 1 + client.index
+                   and full <= event[0] < release) for client in others]
+    env.log.info(f"held client: client 0 at {qm.RECORDS_OPEN} open records from cycle {full}, responses released "
+                 f"at {release}, the other clients wrote {written} records meanwhile and finished at {done}")
+    figure("QR cycles from one client's full record limit to the other clients' last record", done - full,
+           f"below {release - full}", "cycles")
+    env.check(done < release, f"held client: the other clients finished at cycle {done}, after the release at "
+              f"{release}, with {written} of {HELD_OTHER_JOBS} records each written during the hold")
+    left = records_open.left(qm.RECORDS_OPEN, full)
+    env.check(left is None or left >= release, f"held client: client 0 left {qm.RECORDS_OPEN} open records at "
+              f"cycle {left}, before the release at {release}")
+    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: {records_open.most} records of client 0 open, "
+              f"the limit is {qm.RECORDS_OPEN}")
+    if cycle_now() < release:
+        await held_client.sync_head()
+        env.check(not held_client.results, f"held client: HEAD of client 0 passed {len(held_client.results)} "
+                  f"entries before the release")
+
+    # the released client finishes its ring in order
+    await held_client.collect(HELD_HOLD + STALL_BUDGET)
+    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: {records_open.most} records of client 0 open "
+              f"after the release")
+    env.check(len(held_client.results) == HELD_JOBS, "held client: records of client 0 missing")
+    env.check(all(len(client.results) == HELD_OTHER_JOBS for client in others), "held client: records missing")
+    env.memory.clear_rules()
+    env.monitor.trace = None
+    await finish(env, None, clients, "held client")
