@@ -19,6 +19,9 @@ TAG_LIMIT_JOBS = 60
 HELD_JOBS = 60
 HELD_OTHER_JOBS = 16
 HELD_HOLD = 30000
+SKID_ROUNDS = 16
+SKID_STREAM = 12
+SKID_MEETINGS = 40
 
 # kc_qr_bind_t from its top bit down
 BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7),
@@ -787,3 +790,96 @@ async def test_qr_traffic_held_client(dut):
     env.memory.clear_rules()
     env.monitor.trace = None
     await finish(env, None, clients, "held client")
+
+
+class ReadStream:
+    """Read data on the ports, and the cycle in which each job's rows have all arrived once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.bursts = {}
+        self.owners = {}
+        self.unread = {}
+        self.scan_ends = []
+        self.valid = set()
+        self.stalled = set()
+        cocotb.start_soon(self._run())
+
+    def expect(self, task):
+        rows = {task.address + BEAT * i for i in range(task.rows)}
+        self.unread[task.address] = (rows, task.rows, task.cols)
+        self.owners.update(dict.fromkeys(rows, task.address))
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            now = cycle_now()
+            if value_of(dut.m_axi_arvalid) == 1 and value_of(dut.m_axi_arready) == 1:
+                self.bursts[value_of(dut.m_axi_arid)] = [value_of(dut.m_axi_araddr), 0]
+            if value_of(dut.m_axi_rvalid) != 1:
+                continue
+            self.valid.add(now)
+            if value_of(dut.m_axi_rready) != 1:
+                self.stalled.add(now)
+                continue
+            burst = self.bursts.get(value_of(dut.m_axi_rid))
+            if burst is None:
+                continue
+            address = burst[0] + BEAT * burst[1]
+            burst[1] += 1
+
+            # only the first read of a row ends a scan
+            owner = self.owners.pop(address, None)
+            if owner is None:
+                continue
+            rows, m, n = self.unread[owner]
+            rows.discard(address)
+            if not rows:
+                del self.unread[owner]
+                self.scan_ends.append((now, m, n))
+
+    def meetings(self):
+        """Scans of 16 rows or more and n of 4 or more that ended with read data valid in every following cycle."""
+        met = []
+        for end, m, n in self.scan_ends:
+            window = range(end + 1, end + 1 + SKID_STREAM)
+            if m >= qm.ROWS_READ_ONCE and n >= 4 and all(cycle in self.valid for cycle in window):
+                met.append(sum(cycle in self.stalled for cycle in window))
+        return met
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_landing_skid(dut):
+    env, rng, clients = await setup(dut, 1811, 1, 32)
+    client = clients[0]
+    steady_memory(env)
+    stream = ReadStream(env)
+
+    # every slot starts at once, so scans of 16 to 24 rows end and move their landed rows while the other
+    # scans and the second reads of a few longer jobs stream, and small delays shift the returns each round
+    for round_index in range(SKID_ROUNDS):
+        env.memory.interleave = bool(rng.integers(0, 2))
+        tasks = []
+        for index in range(int(rng.integers(12, qm.SLOTS + 1))):
+            rows = int(rng.integers(33, 65)) if index % 6 == 5 else int(rng.integers(16, 25))
+            task = problem_of(rng, 0x1D00 + 0x20 * round_index + index, rows, int(rng.integers(4, 7)))
+            base = client.pin(task)
+            env.memory.delay_reads(base, base + BEAT * rows, int(rng.integers(0, 16)))
+            stream.expect(task)
+            tasks.append(task)
+        await run_batch(env, client, tasks, STALL_BUDGET)
+        env.memory.clear_rules()
+        client.next_free = client.arena_start
+
+    met = stream.meetings()
+    scans = sum(1 for _, m, n in stream.scan_ends if m >= qm.ROWS_READ_ONCE and n >= 4)
+    env.log.info(f"landing skid: {len(met)} of {scans} scans ended into {SKID_STREAM} cycles of read data, "
+                 f"{sum(met)} cycles of those with RREADY low, {len(stream.stalled)} such cycles and "
+                 f"{len(stream.valid)} with RVALID high in the run")
+    figure("QR scans ended into streaming read data", len(met), f"at least {SKID_MEETINGS}", "scans")
+    figure("QR read data held by RREADY after those scan ends", sum(met), unit="cycles")
+    env.check(not stream.unread, f"landing skid: rows of {len(stream.unread)} jobs never read")
+    env.check(len(met) >= SKID_MEETINGS, f"landing skid: only {len(met)} scans ended into streaming read data")
+    env.memory.interleave = True
+    await finish(env, None, clients, "landing skid")
