@@ -768,14 +768,12 @@ async def test_qr_traffic_held_client(dut):
     env.log.info(f"held client: client 0 at {qm.RECORDS_OPEN} open records from cycle {full}, responses released "
                  f"at {release}, the other clients wrote {written} records meanwhile and finished at {done}")
     figure("QR cycles from one client's full record limit to the other clients' last record", done - full,
-           f"below {release - full}", "cycles")
+           unit="cycles")
     env.check(done < release, f"held client: the other clients finished at cycle {done}, after the release at "
               f"{release}, with {written} of {HELD_OTHER_JOBS} records each written during the hold")
     left = records_open.left(qm.RECORDS_OPEN, full)
     env.check(left is None or left >= release, f"held client: client 0 left {qm.RECORDS_OPEN} open records at "
               f"cycle {left}, before the release at {release}")
-    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: {records_open.most} records of client 0 open, "
-              f"the limit is {qm.RECORDS_OPEN}")
     if cycle_now() < release:
         await held_client.sync_head()
         env.check(not held_client.results, f"held client: HEAD of client 0 passed {len(held_client.results)} "
@@ -783,8 +781,8 @@ async def test_qr_traffic_held_client(dut):
 
     # the released client finishes its ring in order
     await held_client.collect(HELD_HOLD + STALL_BUDGET)
-    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: {records_open.most} records of client 0 open "
-              f"after the release")
+    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: at most {records_open.most} records of client 0 "
+              f"open, the limit is {qm.RECORDS_OPEN}")
     env.check(len(held_client.results) == HELD_JOBS, "held client: records of client 0 missing")
     env.check(all(len(client.results) == HELD_OTHER_JOBS for client in others), "held client: records missing")
     env.memory.clear_rules()
