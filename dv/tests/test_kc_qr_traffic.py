@@ -14,13 +14,18 @@ JOBS = 130
 SPANS = 3
 SLOT_BITS = 4
 HALT_BITS = 0x34
-TAGS_PER_CLIENT = 24
-RECORDS_OPEN = 32
 RECORD_HOLD = 4000
+TAG_LIMIT_JOBS = 60
+HELD_JOBS = 60
+HELD_OTHER_JOBS = 16
+HELD_HOLD = 30000
+SKID_ROUNDS = 16
+SKID_STREAM = 12
+SKID_MEETINGS = 40
 
 # kc_qr_bind_t from its top bit down
-BIND_FIELDS = (("slot", 4), ("tag", 5), ("client", 2), ("opcode", 4), ("rows", 7), ("cols", 4),
-               ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
+BIND_FIELDS = (("slot", 4), ("tag", (qm.JOB_TAGS - 1).bit_length()), ("client", 2), ("opcode", 4), ("rows", 7),
+               ("cols", 4), ("epsilon", 16), ("a_addr", 32), ("r_addr", 32), ("x_addr", 32))
 
 
 def unpack(value, fields):
@@ -43,14 +48,18 @@ class SlotProbe:
         self.end_valid = sequencer.job_end_valid_o
         self.end = sequencer.job_end_o
         width = sum(w for _, w in BIND_FIELDS)
-        env.check(len(self.bind.value) == width, f"bind_o is {len(self.bind.value)} bits, kc_qr_bind_t has {width}")
         self.end_shift = len(self.end.value) - SLOT_BITS
         self.held = {}
         self.last = {}
         self.jobs = []
         self.reuses = []
         self.same_cycle = 0
-        cocotb.start_soon(self._run())
+
+        # a bind that cannot be decoded is reported once and not sampled
+        self.usable = len(self.bind.value) == width
+        env.check(self.usable, f"bind_o is {len(self.bind.value)} bits, kc_qr_bind_t has {width}")
+        if self.usable:
+            cocotb.start_soon(self._run())
 
     async def _run(self):
         dut = self.env.dut
@@ -108,11 +117,12 @@ async def finish(env, probe, clients, label):
     await ClockCycles(env.dut.clk, 2)
 
     # every record of these tests comes from a job that held a slot
-    for client in clients:
-        ended = len(probe.of_client(client.index))
-        env.check(ended == len(client.results), f"{label}: client {client.index} has {ended} job ends for "
-                  f"{len(client.results)} records")
-    env.check(not probe.held, f"{label}: slots {sorted(probe.held)} still held at the end")
+    if probe is not None and probe.usable:
+        for client in clients:
+            ended = len(probe.of_client(client.index))
+            env.check(ended == len(client.results), f"{label}: client {client.index} has {ended} job ends for "
+                      f"{len(client.results)} records")
+        env.check(not probe.held, f"{label}: slots {sorted(probe.held)} still held at the end")
     for c in range(km.NUM_CLIENTS):
         for offset in km.CLIENT_REGISTERS.values():
             await env.read_reg(km.client_address(c, offset), label=f"{label} end: ")
@@ -555,7 +565,7 @@ async def test_qr_traffic_write_stall(dut):
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_qr_traffic_tag_limit(dut):
-    env, rng, clients, probe = await traffic(dut, 1751, 4, ring_size=32)
+    env, rng, clients, probe = await traffic(dut, 1751, 4, ring_size=64)
 
     # late responses keep the tags of client 0 after its single-beat jobs end
     memory = env.memory
@@ -576,7 +586,7 @@ async def test_qr_traffic_tag_limit(dut):
                 presented = None
 
     watch = cocotb.start_soon(record_issues())
-    tasks = [problem_of(rng, 0x17C0 + i, int(rng.integers(1, 5)), 1, opcode=0) for i in range(30)]
+    tasks = [problem_of(rng, 0x17C0 + i, int(rng.integers(1, 5)), 1, opcode=0) for i in range(TAG_LIMIT_JOBS)]
     await run_batch(env, clients[0], tasks, STALL_BUDGET)
     watch.cancel()
     memory.b_jitter = 0
@@ -590,9 +600,13 @@ async def test_qr_traffic_tag_limit(dut):
     env.log.info(f"tag limit: client 0 had {most} jobs bound without a record on AW at cycle {when}, binds "
                  f"{[bind for bind in binds if when - 200 <= bind <= when]} and records presented "
                  f"{[issue for issue in issued if when - 200 <= issue <= when + 20]} near it")
-    env.check(most <= TAGS_PER_CLIENT + 1,
-              f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {TAGS_PER_CLIENT + 1} allowed")
-    env.check(len(clients[0].results) == 30, "tag limit: records missing")
+    limit = qm.TAGS_PER_CLIENT + 1
+    figure("QR jobs of one client bound without a record on AW", most, f"{qm.TAGS_PER_CLIENT} to {limit}")
+    env.check(most <= limit, f"tag limit: client 0 had {most} jobs bound without a record on AW, at most {limit} "
+              f"allowed")
+    env.check(most >= qm.TAGS_PER_CLIENT, f"tag limit: client 0 had at most {most} jobs bound without a record on "
+              f"AW, so its {qm.TAGS_PER_CLIENT} tags were never all held")
+    env.check(len(clients[0].results) == TAG_LIMIT_JOBS, "tag limit: records missing")
     await finish(env, probe, clients, "tag limit")
 
 
@@ -614,9 +628,10 @@ async def test_qr_traffic_record_limit(dut):
         if event[2] == record_id and event[1] in ("aw", "b"):
             level += 1 if event[1] == "aw" else -1
             most = max(most, level)
-    figure("QR records of one client open at once, responses held", most, f"at most {RECORDS_OPEN}")
-    env.check(most <= RECORDS_OPEN, f"record limit: {most} records of client 0 open, at most {RECORDS_OPEN} allowed")
-    env.check(most == RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
+    figure("QR records of one client open at once, responses held", most, f"at most {qm.RECORDS_OPEN}")
+    env.check(most <= qm.RECORDS_OPEN, f"record limit: {most} records of client 0 open, at most {qm.RECORDS_OPEN} "
+              f"allowed")
+    env.check(most == qm.RECORDS_OPEN, f"record limit: only {most} records open, the limit was not reached")
     env.check(len(client.results) == len(tasks), "record limit: records missing")
     await finish(env, probe, clients, "record limit")
 
@@ -689,3 +704,180 @@ async def test_qr_traffic_disable_at_dispatch(dut):
     env.log.info(f"disable at dispatch: {disables} disables while jobs dispatched")
     env.check(disables >= 10, f"disable at dispatch: only {disables} disables before the batch ended")
     await finish(env, probe, clients, "disable at dispatch")
+
+
+class OpenRecords:
+    """Records of one client on AW that have had no response, from the ports at every clock."""
+
+    def __init__(self, env, client):
+        self.env = env
+        self.awid = 1 + client.index
+        self.level = 0
+        self.most = 0
+        self.changes = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            level = self.level
+            if value_of(dut.m_axi_awvalid) == 1 and value_of(dut.m_axi_awready) == 1:
+                level += value_of(dut.m_axi_awid) == self.awid
+            if value_of(dut.m_axi_bvalid) == 1 and value_of(dut.m_axi_bready) == 1:
+                level -= value_of(dut.m_axi_bid) == self.awid
+            if level != self.level:
+                self.level = level
+                self.most = max(self.most, level)
+                self.changes.append((cycle_now(), level))
+
+    def reached(self, level):
+        return next((cycle for cycle, seen in self.changes if seen == level), None)
+
+    def left(self, level, since):
+        return next((cycle for cycle, seen in self.changes if cycle > since and seen != level), None)
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_qr_traffic_held_client(dut):
+    env, rng, clients = await setup(dut, 1791, 4, 64)
+    held_client, others = clients[0], clients[1:]
+    records_open = OpenRecords(env, held_client)
+    env.monitor.trace = []
+
+    # client 0 fills its open records with one-element jobs and keeps its tags busy behind them
+    release = cycle_now() + HELD_HOLD
+    env.memory.hold_responses(1 + held_client.index, release)
+    for index in range(HELD_JOBS):
+        held_client.post(problem_of(rng, 0x1B00 + index, 1, 1, opcode=0))
+    await held_client.ring_doorbell()
+    while records_open.reached(qm.RECORDS_OPEN) is None and cycle_now() < release:
+        await ClockCycles(dut.clk, 20)
+    full = records_open.reached(qm.RECORDS_OPEN)
+    env.check(full is not None, f"held client: only {records_open.most} records of client 0 opened in "
+              f"{HELD_HOLD} cycles")
+    full = full or cycle_now()
+
+    # the other clients run whole batches while client 0 is stuck at its limit
+    batches = [(client, good_tasks(rng, HELD_OTHER_JOBS, 0x1C00 + 0x100 * client.index, rows=(1, 33)))
+               for client in others]
+    await run_together(env, batches, HELD_HOLD + STALL_BUDGET)
+    done = cycle_now()
+    written = [sum(1 for event in env.monitor.trace if event[1] == "aw" and event[2] == 1 + client.index
+                   and full <= event[0] < release) for client in others]
+    env.log.info(f"held client: client 0 at {qm.RECORDS_OPEN} open records from cycle {full}, responses released "
+                 f"at {release}, the other clients wrote {written} records meanwhile and finished at {done}")
+    figure("QR cycles from one client's full record limit to the other clients' last record", done - full,
+           unit="cycles")
+    env.check(done < release, f"held client: the other clients finished at cycle {done}, after the release at "
+              f"{release}, with {written} of {HELD_OTHER_JOBS} records each written during the hold")
+    left = records_open.left(qm.RECORDS_OPEN, full)
+    env.check(left is None or left >= release, f"held client: client 0 left {qm.RECORDS_OPEN} open records at "
+              f"cycle {left}, before the release at {release}")
+    if cycle_now() < release:
+        await held_client.sync_head()
+        env.check(not held_client.results, f"held client: HEAD of client 0 passed {len(held_client.results)} "
+                  f"entries before the release")
+
+    # the released client finishes its ring in order
+    await held_client.collect(HELD_HOLD + STALL_BUDGET)
+    env.check(records_open.most == qm.RECORDS_OPEN, f"held client: at most {records_open.most} records of client 0 "
+              f"open, the limit is {qm.RECORDS_OPEN}")
+    env.check(len(held_client.results) == HELD_JOBS, "held client: records of client 0 missing")
+    env.check(all(len(client.results) == HELD_OTHER_JOBS for client in others), "held client: records missing")
+    env.memory.clear_rules()
+    env.monitor.trace = None
+    await finish(env, None, clients, "held client")
+
+
+class ReadStream:
+    """Read data on the ports, and the cycle in which each job's rows have all arrived once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.bursts = {}
+        self.owners = {}
+        self.unread = {}
+        self.scan_ends = []
+        self.valid = set()
+        self.stalled = set()
+        cocotb.start_soon(self._run())
+
+    def expect(self, task):
+        rows = {task.address + BEAT * i for i in range(task.rows)}
+        self.unread[task.address] = (rows, task.rows, task.cols)
+        self.owners.update(dict.fromkeys(rows, task.address))
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            now = cycle_now()
+            if value_of(dut.m_axi_arvalid) == 1 and value_of(dut.m_axi_arready) == 1:
+                self.bursts[value_of(dut.m_axi_arid)] = [value_of(dut.m_axi_araddr), 0]
+            if value_of(dut.m_axi_rvalid) != 1:
+                continue
+            self.valid.add(now)
+            if value_of(dut.m_axi_rready) != 1:
+                self.stalled.add(now)
+                continue
+            burst = self.bursts.get(value_of(dut.m_axi_rid))
+            if burst is None:
+                continue
+            address = burst[0] + BEAT * burst[1]
+            burst[1] += 1
+
+            # only the first read of a row ends a scan
+            owner = self.owners.pop(address, None)
+            if owner is None:
+                continue
+            rows, m, n = self.unread[owner]
+            rows.discard(address)
+            if not rows:
+                del self.unread[owner]
+                self.scan_ends.append((now, m, n))
+
+    def meetings(self):
+        """Scans of 16 rows or more and n of 4 or more that ended with read data valid in every following cycle."""
+        met = []
+        for end, m, n in self.scan_ends:
+            window = range(end + 1, end + 1 + SKID_STREAM)
+            if m >= qm.ROWS_READ_ONCE and n >= 4 and all(cycle in self.valid for cycle in window):
+                met.append(sum(cycle in self.stalled for cycle in window))
+        return met
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def test_qr_traffic_landing_skid(dut):
+    env, rng, clients = await setup(dut, 1811, 1, 32)
+    client = clients[0]
+    steady_memory(env)
+    stream = ReadStream(env)
+
+    # every slot starts at once, so scans of 16 to 24 rows end and move their landed rows while the other
+    # scans and the second reads of a few longer jobs stream, and small delays shift the returns each round
+    for round_index in range(SKID_ROUNDS):
+        env.memory.interleave = bool(rng.integers(0, 2))
+        tasks = []
+        for index in range(int(rng.integers(12, qm.SLOTS + 1))):
+            rows = int(rng.integers(33, 65)) if index % 6 == 5 else int(rng.integers(16, 25))
+            task = problem_of(rng, 0x1D00 + 0x20 * round_index + index, rows, int(rng.integers(4, 7)))
+            base = client.pin(task)
+            env.memory.delay_reads(base, base + BEAT * rows, int(rng.integers(0, 16)))
+            stream.expect(task)
+            tasks.append(task)
+        await run_batch(env, client, tasks, STALL_BUDGET)
+        env.memory.clear_rules()
+        client.next_free = client.arena_start
+
+    met = stream.meetings()
+    scans = sum(1 for _, m, n in stream.scan_ends if m >= qm.ROWS_READ_ONCE and n >= 4)
+    env.log.info(f"landing skid: {len(met)} of {scans} scans ended into {SKID_STREAM} cycles of read data, "
+                 f"{sum(met)} cycles of those with RREADY low, {len(stream.stalled)} such cycles and "
+                 f"{len(stream.valid)} with RVALID high in the run")
+    figure("QR scans ended into streaming read data", len(met), f"at least {SKID_MEETINGS}", "scans")
+    figure("QR read data held by RREADY after those scan ends", sum(met), unit="cycles")
+    env.check(not stream.unread, f"landing skid: rows of {len(stream.unread)} jobs never read")
+    env.check(len(met) >= SKID_MEETINGS, f"landing skid: only {len(met)} scans ended into streaming read data")
+    env.memory.interleave = True
+    await finish(env, None, clients, "landing skid")
