@@ -100,6 +100,8 @@ module kc_qr
   // compute pipeline
   logic issue_valid;
   kc_qr_issue_t issue;
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
   logic signed [QrElemW-1:0] diag;
   logic signed [QrElemW-1:0] ctx_elem;
   logic [QrResW-1:0] res_sum;
@@ -239,8 +241,8 @@ module kc_qr
       .rd_err_slot_o       (rd_err_slot),
       .rd_done_valid_o     (rd_done_valid),
       .rd_done_o           (rd_done),
-      .issue_valid_i       (issue_valid),
-      .issue_i             (issue),
+      .pipe_valid_i        (pipe_valid),
+      .pipe_i              (pipe),
       .land_data_o         (land_data),
       .beat_valid_i        (beat_valid),
       .beat_i              (beat),
@@ -309,6 +311,8 @@ module kc_qr
       .rd_done_i        (rd_done),
       .issue_valid_o    (issue_valid),
       .issue_o          (issue),
+      .pipe_valid_o     (pipe_valid),
+      .pipe_o           (pipe),
       .ctx_wb_valid_i   (ctx_wb_valid),
       .ctx_wb_i         (ctx_wb),
       .rank_req_valid_o (rank_req_valid),
@@ -327,16 +331,16 @@ module kc_qr
 
   // rotation generator
   kc_qr_gen u_gen (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .issue_valid_i(issue_valid),
-      .issue_i      (issue),
-      .diag_i       (diag),
-      .ctx_elem_i   (ctx_elem),
-      .res_sum_i    (res_sum),
-      .gen_valid_o  (gen_valid),
-      .gen_o        (gen),
-      .lane_cs_o    (lane_cs)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .pipe_valid_i(pipe_valid),
+      .pipe_i      (pipe),
+      .diag_i      (diag),
+      .ctx_elem_i  (ctx_elem),
+      .res_sum_i   (res_sum),
+      .gen_valid_o (gen_valid),
+      .gen_o       (gen),
+      .lane_cs_o   (lane_cs)
   );
 
   // rotation array
@@ -345,6 +349,8 @@ module kc_qr
       .rst_ni         (rst_n),
       .issue_valid_i  (issue_valid),
       .issue_i        (issue),
+      .pipe_valid_i   (pipe_valid),
+      .pipe_i         (pipe),
       .ctx_elem_o     (ctx_elem),
       .land_data_i    (land_data),
       .gen_valid_i    (gen_valid),
@@ -370,6 +376,8 @@ module kc_qr
       .bind_i          (bind_job),
       .issue_valid_i   (issue_valid),
       .issue_i         (issue),
+      .pipe_valid_i    (pipe_valid),
+      .pipe_i          (pipe),
       .diag_o          (diag),
       .res_sum_o       (res_sum),
       .rrow_o          (rrow),
@@ -394,8 +402,8 @@ module kc_qr
       .rst_ni           (rst_n),
       .bind_valid_i     (bind_valid),
       .bind_i           (bind_job),
-      .issue_valid_i    (issue_valid),
-      .issue_i          (issue),
+      .pipe_valid_i     (pipe_valid),
+      .pipe_i           (pipe),
       .rrow_i           (rrow),
       .recip_i          (recip),
       .fmt_i            (fmt),

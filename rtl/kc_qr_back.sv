@@ -4,25 +4,28 @@ module kc_qr_back
   import kc_pkg::*;
   import kc_qr_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             bind_valid_i,
-    input  kc_qr_bind_t      bind_i,
-    input  logic             issue_valid_i,
-    input  kc_qr_issue_t     issue_i,
-    input  kc_qr_row_t       rrow_i,
-    input  kc_qr_recip_t     recip_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             bind_valid_i,
+    input  kc_qr_bind_t                      bind_i,
+    input  logic             [QrPipeDepth:1] pipe_valid_i,
+    // the later stages belong to the step, and a few fields are read by neither
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t     [QrPipeDepth:1] pipe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  kc_qr_row_t                       rrow_i,
+    input  kc_qr_recip_t                     recip_i,
     // only fx is used here, r_shift formats the beats of the rotation array
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kc_qr_fmt_t       fmt_i,
+    input  kc_qr_fmt_t                       fmt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic             back_done_valid_o,
-    output kc_qr_back_done_t back_done_o,
-    output logic             beat_valid_o,
-    output kc_qr_beat_t      beat_o
+    output logic                             back_done_valid_o,
+    output kc_qr_back_done_t                 back_done_o,
+    output logic                             beat_valid_o,
+    output kc_qr_beat_t                      beat_o
 );
 
-  localparam int unsigned NumStages = QrBeatAt - 1;
+  localparam int unsigned LastStage = QrBeatAt - 1;
   localparam int unsigned RowAt = QrRowReadAt + 1;
   localparam int unsigned HalfW = QrXW + 2;
 
@@ -34,18 +37,6 @@ module kc_qr_back
   localparam logic signed [HalfW-1:0] OutMin = -HalfW'(2 ** QrOutMagW);
 
   typedef logic [QrXW-1:0] mag_t;
-
-  typedef struct packed {
-    kc_qr_op_e op;
-    logic [SlotW-1:0] slot;
-    logic [QrColW-1:0] col;
-    logic [QrColsW-1:0] cols;
-    logic last;
-  } stage_t;
-
-  stage_t issue_stage;
-  stage_t [NumStages:1] stage_q;
-  logic [NumStages:1] stage_valid_q;
 
   logic step_valid;
   logic [QrMaxCols-1:0][QrXW-1:0] step_x;
@@ -75,25 +66,6 @@ module kc_qr_back
   logic beat_valid_q;
   kc_qr_beat_t beat_q;
 
-  // issue pipeline
-  assign issue_stage.op   = issue_i.op;
-  assign issue_stage.slot = issue_i.slot;
-  assign issue_stage.col  = issue_i.col;
-  assign issue_stage.cols = issue_i.cols;
-  assign issue_stage.last = issue_i.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[NumStages-1:1], issue_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_q <= {stage_q[NumStages-1:1], issue_stage};
-  end
-
   // x store, one array per element
   for (genvar col = 0; col < QrMaxCols; col++) begin : g_x
     logic [QrXW-1:0] x_q[NumSlots];
@@ -104,29 +76,27 @@ module kc_qr_back
       end
     end
 
-    assign step_x[col] = x_q[stage_q[RowAt].slot];
-    assign beat_x[col] = x_q[stage_q[BeatReadAt].slot];
+    assign step_x[col] = x_q[pipe_i[RowAt].slot];
+    assign beat_x[col] = x_q[pipe_i[BeatReadAt].slot];
   end
 
   // back substitution step
-  assign step_valid = stage_valid_q[RowAt] && stage_q[RowAt].op == QrBack;
+  assign step_valid = pipe_valid_i[RowAt] && pipe_i[RowAt].op == QrBack;
 
   kc_qr_back_step u_step (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (step_valid),
-      .in_slot_i  (stage_q[RowAt].slot),
-      .in_col_i   (stage_q[RowAt].col),
-      .in_cols_i  (stage_q[RowAt].cols),
-      .rrow_i     (rrow_i),
-      .recip_i    (recip_i),
-      .fx_i       (fmt_i.fx),
-      .x_i        (step_x),
-      .out_valid_o(step_out_valid),
-      .out_slot_o (step_out_slot),
-      .out_col_o  (step_out_col),
-      .out_x_o    (step_out_x),
-      .out_sat_o  (step_out_sat)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pipe_valid_i(pipe_valid_i),
+      .pipe_i      (pipe_i),
+      .rrow_i      (rrow_i),
+      .recip_i     (recip_i),
+      .fx_i        (fmt_i.fx),
+      .x_i         (step_x),
+      .out_valid_o (step_out_valid),
+      .out_slot_o  (step_out_slot),
+      .out_col_o   (step_out_col),
+      .out_x_o     (step_out_x),
+      .out_sat_o   (step_out_sat)
   );
 
   assign back_done_valid_o = step_out_valid;
@@ -197,7 +167,7 @@ module kc_qr_back
   // x beat
   always_comb begin
     for (int step = 0; step < BeatSteps; step++) begin
-      beat_at[step] = stage_valid_q[BeatReadAt+step] && stage_q[BeatReadAt+step].op == QrWbX;
+      beat_at[step] = pipe_valid_i[BeatReadAt+step] && pipe_i[BeatReadAt+step].op == QrWbX;
     end
   end
 
@@ -206,7 +176,7 @@ module kc_qr_back
       for (int col = 0; col < QrMaxCols; col++) begin
         beat_x_q[col] <= $signed(beat_x[col]);
       end
-      beat_shift_q[1] <= shift_q[stage_q[BeatReadAt].slot];
+      beat_shift_q[1] <= shift_q[pipe_i[BeatReadAt].slot];
     end
   end
 
@@ -223,7 +193,7 @@ module kc_qr_back
 
   always_comb begin
     for (int col = 0; col < QrMaxCols; col++) begin
-      beat_used[col]  = QrColsW'(col) < stage_q[QrBeatAt-1].cols;
+      beat_used[col]  = QrColsW'(col) < pipe_i[QrBeatAt-1].cols;
       beat_round[col] = (beat_half_q[col] + HalfW'(1)) >>> 1;
       beat_clip[col]  = beat_round[col] > OutMax || beat_round[col] < OutMin;
     end
@@ -239,10 +209,10 @@ module kc_qr_back
 
   always_ff @(posedge clk_i) begin
     if (beat_at[2]) begin
-      beat_q.slot  <= stage_q[QrBeatAt-1].slot;
+      beat_q.slot  <= pipe_i[QrBeatAt-1].slot;
       beat_q.index <= QrColsW'(QrMaxCols);
-      beat_q.last  <= stage_q[QrBeatAt-1].last;
-      beat_q.strb  <= (StrbW'(1) << (2 * stage_q[QrBeatAt-1].cols)) - StrbW'(1);
+      beat_q.last  <= pipe_i[QrBeatAt-1].last;
+      beat_q.strb  <= (StrbW'(1) << (2 * pipe_i[QrBeatAt-1].cols)) - StrbW'(1);
       beat_q.data  <= '0;
       for (int col = 0; col < QrMaxCols; col++) begin
         if (beat_used[col]) begin
@@ -265,11 +235,10 @@ module kc_qr_back
 
   // checks
   `KC_ASSERT_KNOWN(back_bind_valid_known_a, bind_valid_i)
-  `KC_ASSERT_KNOWN(back_issue_valid_known_a, issue_valid_i)
+  `KC_ASSERT_KNOWN(back_pipe_valid_known_a, pipe_valid_i)
   `KC_ASSERT_KNOWN(back_done_valid_known_a, back_done_valid_o)
   `KC_ASSERT_KNOWN(back_beat_valid_known_a, beat_valid_o)
   `KC_ASSERT(back_bind_known_a, bind_valid_i |-> !$isunknown(bind_i))
-  `KC_ASSERT(back_issue_known_a, issue_valid_i |-> !$isunknown(issue_i))
   `KC_ASSERT(back_done_known_a, back_done_valid_o |-> !$isunknown(back_done_o))
   `KC_ASSERT(back_beat_known_a, beat_valid_o |-> !$isunknown(beat_o))
   `KC_ASSERT(back_beat_cols_a,
@@ -278,9 +247,9 @@ module kc_qr_back
   `KC_ASSERT(
       back_bind_update_a,
       bind_valid_i |-> !(mag_valid_q && mag_slot_q == bind_i.slot) && !(base_valid_q && base_slot_q == bind_i.slot))
-  for (genvar stage = 1; stage <= NumStages; stage++) begin : g_bind_check
+  for (genvar stage = 1; stage <= LastStage; stage++) begin : g_bind_check
     `KC_ASSERT(back_bind_stage_idle_a,
-               bind_valid_i |-> !(stage_valid_q[stage] && stage_q[stage].slot == bind_i.slot))
+               bind_valid_i |-> !(pipe_valid_i[stage] && pipe_i[stage].slot == bind_i.slot))
   end
 
 `ifndef SYNTHESIS
@@ -298,7 +267,7 @@ module kc_qr_back
     end else begin
       if (bind_valid_i) chk_written_q[bind_i.slot] <= '0;
       if (step_out_valid) chk_written_q[step_out_slot][step_out_col] <= 1'b1;
-      if (step_valid) chk_busy_q[stage_q[RowAt].slot] <= 1'b1;
+      if (step_valid) chk_busy_q[pipe_i[RowAt].slot] <= 1'b1;
       if (step_out_valid) chk_busy_q[step_out_slot] <= 1'b0;
     end
   end
@@ -308,19 +277,19 @@ module kc_qr_back
     if (mag_valid_q) chk_settling[mag_slot_q] = 1'b1;
     if (top_valid_q) chk_settling[top_slot_q] = 1'b1;
     if (base_valid_q) chk_settling[base_slot_q] = 1'b1;
-    chk_cols  = (QrMaxCols'(1) << stage_q[RowAt].cols) - QrMaxCols'(1);
-    chk_lanes = chk_cols & ~((QrMaxCols'(2) << stage_q[RowAt].col) - QrMaxCols'(1));
+    chk_cols  = (QrMaxCols'(1) << pipe_i[RowAt].cols) - QrMaxCols'(1);
+    chk_lanes = chk_cols & ~((QrMaxCols'(2) << pipe_i[RowAt].col) - QrMaxCols'(1));
   end
 
   // each step follows the end of the one before it and reads only x written by earlier steps
-  `KC_ASSERT(back_step_one_at_a_time_a, step_valid |-> !chk_busy_q[stage_q[RowAt].slot])
+  `KC_ASSERT(back_step_one_at_a_time_a, step_valid |-> !chk_busy_q[pipe_i[RowAt].slot])
   `KC_ASSERT(
       back_step_order_a,
-      step_valid |-> (chk_written_q[stage_q[RowAt].slot] & chk_lanes) == chk_lanes && !chk_written_q[stage_q[RowAt].slot][stage_q[RowAt].col])
+      step_valid |-> (chk_written_q[pipe_i[RowAt].slot] & chk_lanes) == chk_lanes && !chk_written_q[pipe_i[RowAt].slot][pipe_i[RowAt].col])
   `KC_ASSERT(back_step_inputs_known_a, step_valid |-> !$isunknown({rrow_i, recip_i, fmt_i.fx}))
   `KC_ASSERT(
       back_beat_after_steps_a,
-      beat_at[0] |-> !chk_busy_q[stage_q[BeatReadAt].slot] && !chk_settling[stage_q[BeatReadAt].slot] && (chk_written_q[stage_q[BeatReadAt].slot] & ((QrMaxCols'(1) << stage_q[BeatReadAt].cols) - QrMaxCols'(1))) == ((QrMaxCols'(1) << stage_q[BeatReadAt].cols) - QrMaxCols'(1)))
+      beat_at[0] |-> !chk_busy_q[pipe_i[BeatReadAt].slot] && !chk_settling[pipe_i[BeatReadAt].slot] && (chk_written_q[pipe_i[BeatReadAt].slot] & ((QrMaxCols'(1) << pipe_i[BeatReadAt].cols) - QrMaxCols'(1))) == ((QrMaxCols'(1) << pipe_i[BeatReadAt].cols) - QrMaxCols'(1)))
   `KC_ASSERT(back_bind_idle_a, bind_valid_i |-> !chk_busy_q[bind_i.slot])
 `endif
 

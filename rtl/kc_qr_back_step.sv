@@ -6,10 +6,11 @@ module kc_qr_back_step
 (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  logic                                   in_valid_i,
-    input  logic         [    SlotW-1:0]           in_slot_i,
-    input  logic         [   QrColW-1:0]           in_col_i,
-    input  logic         [  QrColsW-1:0]           in_cols_i,
+    input  logic         [QrPipeDepth:1]           pipe_valid_i,
+    // only the stages from the operand read on are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t [QrPipeDepth:1]           pipe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  kc_qr_row_t                             rrow_i,
     input  kc_qr_recip_t                           recip_i,
     input  logic         [    QrFxW-1:0]           fx_i,
@@ -21,7 +22,8 @@ module kc_qr_back_step
     output logic                                   out_sat_o
 );
 
-  localparam int unsigned NumSteps = QrBackWriteAt - QrRowReadAt - 1;
+  localparam int unsigned StartAt = QrRowReadAt + 1;
+  localparam int unsigned NumSteps = QrBackWriteAt - StartAt;
 
   // products are split into 16-bit pieces of the wide operand
   localparam int unsigned PartW = 16;
@@ -52,9 +54,10 @@ module kc_qr_back_step
   localparam logic signed [QrXW-1:0] XMax = {1'b0, {(QrXW - 1) {1'b1}}};
   localparam logic signed [QrXW-1:0] XMin = {1'b1, {(QrXW - 1) {1'b0}}};
 
-  logic [NumSteps:1] valid_q;
-  logic [SlotW-1:0] slot_q[1:NumSteps];
-  logic [QrColW-1:0] col_q[1:NumSteps];
+  logic in_valid;
+  logic [QrColW-1:0] in_col;
+  logic [QrColsW-1:0] in_cols;
+  logic [NumSteps:1] valid;
 
   logic signed [QrElemW-1:0] r_q[NumLanes];
   logic signed [QrXW-1:0] x_q[NumLanes];
@@ -89,30 +92,27 @@ module kc_qr_back_step
   logic signed [QrXW-1:0] x_out_q;
   logic x_sat_q;
 
-  // valid and tag pipeline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[NumSteps-1:1], in_valid_i};
-    end
+  if (QrBackWriteAt > QrPipeDepth) begin : g_bad_depth
+    $fatal(1, "kc_qr_back_step: the issue pipe ends before the write at I+%0d", QrBackWriteAt);
   end
 
-  always_ff @(posedge clk_i) begin
-    slot_q[1] <= in_slot_i;
-    col_q[1]  <= in_col_i;
-    for (int step = 2; step <= NumSteps; step++) begin
-      slot_q[step] <= slot_q[step-1];
-      col_q[step]  <= col_q[step-1];
+  // steps in the issue pipe, step k at stage StartAt + k
+  assign in_valid = pipe_valid_i[StartAt] && pipe_i[StartAt].op == QrBack;
+  assign in_col   = pipe_i[StartAt].col;
+  assign in_cols  = pipe_i[StartAt].cols;
+
+  always_comb begin
+    for (int step = 1; step <= NumSteps; step++) begin
+      valid[step] = pipe_valid_i[StartAt+step] && pipe_i[StartAt+step].op == QrBack;
     end
   end
 
   // operands, lanes k = i + 1 to cols - 1 only
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
+    if (in_valid) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         logic used;
-        used = QrColW'(lane + 1) > in_col_i && QrColsW'(lane + 1) < in_cols_i;
+        used = QrColW'(lane + 1) > in_col && QrColsW'(lane + 1) < in_cols;
         r_q[lane] <= used ? $signed(rrow_i[lane+1]) : '0;
         x_q[lane] <= used ? $signed(x_i[lane+1]) : '0;
       end
@@ -125,7 +125,7 @@ module kc_qr_back_step
 
   // lane products in pieces of x, and z << fx
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid[1]) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         for (int part = 0; part < XParts - 1; part++) begin
           lane_part_q[lane][part] <= r_q[lane] * $signed({1'b0, x_q[lane][part*PartW+:PartW]});
@@ -154,7 +154,7 @@ module kc_qr_back_step
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (valid[2]) begin
       low_lanes_sum_q <= low_lanes_sum;
       high_lanes_sum_q <= high_lanes_sum;
       z_shifted_q[3] <= z_shifted_q[2];
@@ -165,7 +165,7 @@ module kc_qr_back_step
 
   // dot product, low and middle pieces
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid[3]) begin
       low_mid_q <= LowMidW'(low_lanes_sum_q[0]) + LowMidW'(high_lanes_sum_q[0]) +
           (LowMidW'(low_lanes_sum_q[1]) <<< PartW) + (LowMidW'(high_lanes_sum_q[1]) <<< PartW);
       high_q <= low_lanes_sum_q[XParts-1] + high_lanes_sum_q[XParts-1];
@@ -177,7 +177,7 @@ module kc_qr_back_step
 
   // dot product, top piece
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (valid[4]) begin
       dot_q <= DotSumW'(low_mid_q) + (DotSumW'(high_q) <<< (2 * PartW));
       z_shifted_q[5] <= z_shifted_q[4];
       y_q[5] <= y_q[4];
@@ -187,7 +187,7 @@ module kc_qr_back_step
 
   // t before saturation
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
+    if (valid[5]) begin
       diff_q <= DiffW'(z_shifted_q[5]) - DiffW'(dot_q);
       y_q[6] <= y_q[5];
       half_q[6] <= half_q[5];
@@ -198,7 +198,7 @@ module kc_qr_back_step
   assign diff_clip = diff_q > DiffW'(TMax) || diff_q < DiffW'(TMin);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[6]) begin
+    if (valid[6]) begin
       if (diff_q > DiffW'(TMax)) begin
         t_q <= TMax;
       end else if (diff_q < DiffW'(TMin)) begin
@@ -214,7 +214,7 @@ module kc_qr_back_step
 
   // t * y in pieces of t
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
+    if (valid[7]) begin
       for (int part = 0; part < TParts - 1; part++) begin
         ty_part_q[part] <= $signed({1'b0, t_q[part*PartW+:PartW]}) * $signed({1'b0, y_q[7]});
       end
@@ -226,7 +226,7 @@ module kc_qr_back_step
 
   // t * y, pairs of pieces
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
+    if (valid[8]) begin
       ty_low_q <= PairW'(ty_part_q[0]) + (PairW'(ty_part_q[1]) <<< PartW);
       ty_mid_q <= PairW'(ty_part_q[2]) + (PairW'(ty_part_q[3]) <<< PartW);
       ty_top_keep_q <= ty_top_q;
@@ -237,7 +237,7 @@ module kc_qr_back_step
 
   // t * y with the rounding term
   always_ff @(posedge clk_i) begin
-    if (valid_q[9]) begin
+    if (valid[9]) begin
       prod_q <= ProdW'(ty_low_q) + (ProdW'(ty_mid_q) <<< (2 * PartW)) +
           (ProdW'(ty_top_keep_q) <<< ((TParts - 1) * PartW)) +
           (ProdW'(1) <<< (int'(RoundBase) + int'(half_q[9])));
@@ -252,7 +252,7 @@ module kc_qr_back_step
   assign x_clip = prod_shifted > ProdW'(XMax) || prod_shifted < ProdW'(XMin);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[10]) begin
+    if (valid[10]) begin
       if (prod_shifted > ProdW'(XMax)) begin
         x_out_q <= XMax;
       end else if (prod_shifted < ProdW'(XMin)) begin
@@ -264,24 +264,24 @@ module kc_qr_back_step
     end
   end
 
-  assign out_valid_o = valid_q[NumSteps];
-  assign out_slot_o  = slot_q[NumSteps];
-  assign out_col_o   = col_q[NumSteps];
+  assign out_valid_o = valid[NumSteps];
+  assign out_slot_o  = pipe_i[QrBackWriteAt].slot;
+  assign out_col_o   = pipe_i[QrBackWriteAt].col;
   assign out_x_o     = x_out_q;
   assign out_sat_o   = x_sat_q;
 
   // checks
-  `KC_ASSERT_KNOWN(back_step_valid_known_a, in_valid_i)
-  `KC_ASSERT(back_step_in_known_a, in_valid_i |-> !$isunknown({in_slot_i, in_col_i, in_cols_i,
-                                                               rrow_i[QrBElem], recip_i, fx_i}))
-  `KC_ASSERT(back_step_col_range_a, in_valid_i |-> QrColsW'(in_col_i) < in_cols_i)
-  `KC_ASSERT(back_step_round_range_a, in_valid_i |-> recip_i.half_exp >= -$signed
+  `KC_ASSERT_KNOWN(back_step_valid_known_a, in_valid)
+  `KC_ASSERT(back_step_in_known_a, in_valid |-> !$isunknown({pipe_i[StartAt].slot, in_col, in_cols,
+                                                             rrow_i[QrBElem], recip_i, fx_i}))
+  `KC_ASSERT(back_step_col_range_a, in_valid |-> QrColsW'(in_col) < in_cols)
+  `KC_ASSERT(back_step_round_range_a, in_valid |-> recip_i.half_exp >= -$signed
                                       (HalfExpW'(RoundBase)))
   `KC_ASSERT(back_step_out_known_a, out_valid_o |-> !$isunknown({out_x_o, out_sat_o}))
-  `KC_COVER(back_step_t_clip_c, valid_q[6] && diff_clip)
-  `KC_COVER(back_step_x_clip_c, valid_q[10] && x_clip)
+  `KC_COVER(back_step_t_clip_c, valid[6] && diff_clip)
+  `KC_COVER(back_step_x_clip_c, valid[10] && x_clip)
   `KC_COVER(back_step_x_negative_c, out_valid_o && out_x_o < 0)
-  `KC_COVER(back_step_back_to_back_c, in_valid_i && valid_q[1])
-  `KC_COVER(back_step_all_lanes_c, in_valid_i && in_col_i == '0 && in_cols_i == QrColsW'(QrMaxCols))
+  `KC_COVER(back_step_back_to_back_c, in_valid && valid[1])
+  `KC_COVER(back_step_all_lanes_c, in_valid && in_col == '0 && in_cols == QrColsW'(QrMaxCols))
 
 endmodule

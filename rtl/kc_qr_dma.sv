@@ -25,8 +25,8 @@ module kc_qr_dma
     output logic                              rd_done_valid_o,
     output kc_qr_rd_done_t                    rd_done_o,
     // landing reads
-    input  logic                              issue_valid_i,
-    input  kc_qr_issue_t                      issue_i,
+    input  logic             [ QrPipeDepth:1] pipe_valid_i,
+    input  kc_qr_issue_t     [ QrPipeDepth:1] pipe_i,
     output logic             [     DataW-1:0] land_data_o,
     // data writes
     input  logic                              beat_valid_i,
@@ -163,8 +163,8 @@ module kc_qr_dma
       .rst_ni        (rst_ni),
       .bind_valid_i  (bind_valid_i),
       .bind_i        (bind_i),
-      .issue_valid_i (issue_valid_i),
-      .issue_i       (issue_i),
+      .pipe_valid_i  (pipe_valid_i),
+      .pipe_i        (pipe_i),
       .row_valid_i   (land_valid),
       .row_slot_i    (row_slot),
       .row_index_i   (row_index),
@@ -269,7 +269,7 @@ module kc_qr_dma
   `KC_ASSERT(b_stable_a, m_axi_bvalid_i && !m_axi_bready_o |=> m_axi_bvalid_i && $stable
                          ({m_axi_bid_i, m_axi_bresp_i}))
 
-  `KC_ASSERT(issue_known_a, issue_valid_i |-> !$isunknown(issue_i))
+  `KC_ASSERT(pipe_known_a, pipe_valid_i[1] |-> !$isunknown(pipe_i[1]))
   `KC_ASSERT(beat_known_a, beat_valid_i |-> !$isunknown({beat_i.slot, beat_i.index, beat_i.last}))
   `KC_ASSERT(bind_known_a, bind_valid_i |-> !$isunknown(bind_i))
   `KC_ASSERT_KNOWN(landed_valid_known_a, landed_valid_o)

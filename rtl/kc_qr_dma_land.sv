@@ -8,8 +8,11 @@ module kc_qr_dma_land
     input  logic                          rst_ni,
     input  logic                          bind_valid_i,
     input  kc_qr_bind_t                   bind_i,
-    input  logic                          issue_valid_i,
-    input  kc_qr_issue_t                  issue_i,
+    input  logic          [QrPipeDepth:1] pipe_valid_i,
+    // only the op, slot and entry up to the landing read are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t  [QrPipeDepth:1] pipe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // row beats from the read side
     input  logic                          row_valid_i,
     input  logic          [    SlotW-1:0] row_slot_i,
@@ -27,8 +30,6 @@ module kc_qr_dma_land
     output logic          [    DataW-1:0] land_data_o
 );
 
-  localparam int unsigned ReadStages = QrLandReadAt;
-
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [QrEntryW-1:0] entry;
@@ -43,30 +44,16 @@ module kc_qr_dma_land
     return nonzero;
   endfunction
 
-  // move reads, delayed to the landing read cycle
-  logic [ReadStages-1:0] read_valid_q;
-  place_t [ReadStages-1:0] read_place_q;
-  logic issue_move;
+  function automatic logic reads_land(input kc_qr_op_e op);
+    return (op == QrMove) || (op == QrZeroRow);
+  endfunction
 
-  assign issue_move = issue_valid_i && (issue_i.op == QrMove || issue_i.op == QrZeroRow);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= '0;
-    end else begin
-      read_valid_q <= {read_valid_q[ReadStages-2:0], issue_move};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_place_q <= {read_place_q[ReadStages-2:0], place_t'({issue_i.slot, issue_i.entry})};
-  end
-
+  // move reads at the landing read stage of the issue pipe
   logic   port_read;
   place_t read_place;
 
-  assign port_read = read_valid_q[ReadStages-1];
-  assign read_place = read_place_q[ReadStages-1];
+  assign port_read = pipe_valid_i[QrLandReadAt] && reads_land(pipe_i[QrLandReadAt].op);
+  assign read_place = '{slot: pipe_i[QrLandReadAt].slot, entry: pipe_i[QrLandReadAt].entry};
   assign move_valid_o = port_read;
   assign move_slot_o = read_place.slot;
   assign move_entry_o = read_place.entry;
@@ -169,12 +156,6 @@ module kc_qr_dma_land
       bind_i.a_addr,
       bind_i.r_addr,
       bind_i.x_addr,
-      issue_i.ctx,
-      issue_i.col,
-      issue_i.shift,
-      issue_i.cols,
-      issue_i.empty,
-      issue_i.last,
       row_index_i[QrRowIdxW-1:QrEntryW]
   };
 
@@ -210,7 +191,8 @@ module kc_qr_dma_land
 
   `KC_COVER(skid_loaded_c, skid_load)
   `KC_COVER(skid_waits_c, skid_valid_q && port_read)
-  `KC_COVER(moves_back_to_back_c, port_read && read_valid_q[ReadStages-2])
+  `KC_COVER(moves_back_to_back_c, port_read && pipe_valid_i[QrLandReadAt-1] && reads_land(
+            pipe_i[QrLandReadAt-1].op))
 `endif
 
 endmodule

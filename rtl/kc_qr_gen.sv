@@ -6,10 +6,10 @@ module kc_qr_gen
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic                          issue_valid_i,
-    // only the op is used
+    input  logic         [ QrPipeDepth:1] pipe_valid_i,
+    // only the op of the first stages is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kc_qr_issue_t                  issue_i,
+    input  kc_qr_issue_t [ QrPipeDepth:1] pipe_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed  [   QrElemW-1:0] diag_i,
     input  logic signed  [   QrElemW-1:0] ctx_elem_i,
@@ -96,8 +96,8 @@ module kc_qr_gen
     $fatal(1, "kc_qr_gen: the op has %0d bits, the col field %0d", $bits(kc_qr_op_e), IdxW);
   end
 
-  logic [OutStage:SquareStage] valid_q;
-  kc_qr_op_e op_q[OutStage:SquareStage];
+  logic [OutStage:SquareStage] valid;
+  kc_qr_op_e op[OutStage:SquareStage];
 
   logic signed [QrElemW-1:0] p, q;
   square_parts_t p_parts, q_parts;
@@ -173,33 +173,22 @@ module kc_qr_gen
     return QrCsW'(value);
   endfunction
 
-  // valid and op pipeline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {
-        valid_q[OutStage-1:SquareStage],
-        issue_valid_i && (issue_i.op inside {QrRotate, QrRecip, QrRoot})
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_valid_i) op_q[SquareStage] <= issue_i.op;
-    for (int n = SquareStage + 1; n <= OutStage; n++) begin
-      if (valid_q[n-1]) op_q[n] <= op_q[n-1];
+  // operations of the generator in the issue pipe
+  always_comb begin
+    for (int n = SquareStage; n <= OutStage; n++) begin
+      op[n] = pipe_i[n].op;
+      valid[n] = pipe_valid_i[n] && (op[n] inside {QrRotate, QrRecip, QrRoot});
     end
   end
 
   // q is zero for a reciprocal, and the root takes the residual sum alone
-  assign p = (op_q[SquareStage] == QrRoot) ? '0 : diag_i;
-  assign q = (op_q[SquareStage] == QrRotate) ? ctx_elem_i : '0;
+  assign p = (op[SquareStage] == QrRoot) ? '0 : diag_i;
+  assign q = (op[SquareStage] == QrRotate) ? ctx_elem_i : '0;
   assign p_parts = square_parts(p);
   assign q_parts = square_parts(q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[SquareStage]) begin
+    if (valid[SquareStage]) begin
       p_parts_q <= p_parts;
       q_parts_q <= q_parts;
       res_sum_q <= res_sum_i;
@@ -207,7 +196,7 @@ module kc_qr_gen
       q_q[SumStage] <= q;
     end
     for (int n = SumStage + 1; n <= CsPartStage; n++) begin
-      if (valid_q[n-1]) begin
+      if (valid[n-1]) begin
         p_q[n] <= p_q[n-1];
         q_q[n] <= q_q[n-1];
       end
@@ -218,11 +207,11 @@ module kc_qr_gen
   assign square_sum = square_of(p_parts_q) + square_of(q_parts_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[SumStage]) begin
-      d_q[PivotStage] <= (op_q[SumStage] == QrRoot) ? res_sum_q : square_sum[QrResW-1:0];
+    if (valid[SumStage]) begin
+      d_q[PivotStage] <= (op[SumStage] == QrRoot) ? res_sum_q : square_sum[QrResW-1:0];
     end
     for (int n = PivotStage + 1; n <= RootStage; n++) begin
-      if (valid_q[n-1]) d_q[n] <= d_q[n-1];
+      if (valid[n-1]) d_q[n] <= d_q[n-1];
     end
   end
 
@@ -240,13 +229,13 @@ module kc_qr_gen
   assign pivot_tag.zero = d_zero;
   assign pivot_tag.pre_half = pre_half;
   assign pivot.slot = pivot_tag;
-  assign pivot.col = op_q[PivotStage];
+  assign pivot.col = op[PivotStage];
   assign pivot.value = d_zero ? AccW'(1) : pivot_wide;
 
   kc_rsqrt u_rsqrt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[PivotStage]),
+      .in_valid_i (valid[PivotStage]),
       .in_i       (pivot),
       .out_valid_o(rsqrt_valid),
       .out_o      (rsqrt_out)
@@ -279,7 +268,7 @@ module kc_qr_gen
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[RootStage]) begin
+    if (valid[RootStage]) begin
       norm_q <= norm_wide[NormW-1:0];
       rcp_sq_q <= RcpSqW'(rsqrt_out.recip) * RcpSqW'(rsqrt_out.recip);
       rcp_q[ProdStage] <= rsqrt_out.recip;
@@ -288,20 +277,20 @@ module kc_qr_gen
       root_sat_q[ProdStage] <= root_sat;
     end
     for (int n = ProdStage + 1; n <= CsStage; n++) begin
-      if (valid_q[n-1]) begin
+      if (valid[n-1]) begin
         half_exp_q[n] <= half_exp_q[n-1];
         root_q[n] <= root_q[n-1];
         root_sat_q[n] <= root_sat_q[n-1];
       end
     end
     for (int n = ProdStage + 1; n <= YStage; n++) begin
-      if (valid_q[n-1]) rcp_q[n] <= rcp_q[n-1];
+      if (valid[n-1]) rcp_q[n] <= rcp_q[n-1];
     end
   end
 
   // t = (D * RCP^2) >> 36 in two halves of D, and 3 * 2^30 - t taken as one biased subtraction
   always_ff @(posedge clk_i) begin
-    if (valid_q[ProdStage]) begin
+    if (valid[ProdStage]) begin
       prod_hi_q <= ProdPartW'(norm_q[NormW-1:NormSplitW]) * ProdPartW'(rcp_sq_q);
       prod_lo_q <= ProdPartW'(norm_q[NormSplitW-1:0]) * ProdPartW'(rcp_sq_q);
     end
@@ -310,16 +299,16 @@ module kc_qr_gen
   assign err_full = ErrBias - (ProdW'(prod_hi_q) << NormSplitW) - ProdW'(prod_lo_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[ErrStage]) err_q <= err_full[ErrShift+:ErrW];
+    if (valid[ErrStage]) err_q <= err_full[ErrShift+:ErrW];
   end
 
   // y = (RCP * (3 * 2^30 - t)) >> 26
   assign y_prod = YProdW'(rcp_q[YStage]) * YProdW'(err_q);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[YStage]) y_q[CsPartStage] <= y_prod[YShift+:QrYW];
+    if (valid[YStage]) y_q[CsPartStage] <= y_prod[YShift+:QrYW];
     for (int n = CsPartStage + 1; n <= CsStage; n++) begin
-      if (valid_q[n-1]) y_q[n] <= y_q[n-1];
+      if (valid[n-1]) y_q[n] <= y_q[n-1];
     end
   end
 
@@ -327,7 +316,7 @@ module kc_qr_gen
   assign cs_round_at = CsAmountW'(half_exp_q[CsPartStage] + HalfExpW'(CsRoundBase));
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[CsPartStage]) begin
+    if (valid[CsPartStage]) begin
       c_hi_q <= CsPartW'(p_q[CsPartStage] >>> SplitW) * $signed({1'b0, y_q[CsPartStage]});
       s_hi_q <= CsPartW'(q_q[CsPartStage] >>> SplitW) * $signed({1'b0, y_q[CsPartStage]});
       c_lo_q <= $signed(
@@ -351,7 +340,7 @@ module kc_qr_gen
 
   // result
   always_ff @(posedge clk_i) begin
-    if (valid_q[CsStage]) begin
+    if (valid[CsStage]) begin
       gen_q.c <= c;
       gen_q.s <= s;
       for (int lane = 0; lane < QrNumLanes; lane++) begin
@@ -360,8 +349,8 @@ module kc_qr_gen
       end
       gen_q.y <= y_q[CsStage];
       gen_q.half_exp <= half_exp_q[CsStage];
-      gen_q.root <= (op_q[CsStage] == QrRoot) ? root_q[CsStage] : '0;
-      unique case (op_q[CsStage])
+      gen_q.root <= (op[CsStage] == QrRoot) ? root_q[CsStage] : '0;
+      unique case (op[CsStage])
         QrRotate: gen_q.sat <= c_sat || s_sat;
         QrRoot:   gen_q.sat <= root_sat_q[CsStage];
         default:  gen_q.sat <= 1'b0;
@@ -369,7 +358,7 @@ module kc_qr_gen
     end
   end
 
-  assign gen_valid_o = valid_q[OutStage];
+  assign gen_valid_o = valid[OutStage];
   assign gen_o = gen_q;
 
   for (genvar lane = 0; lane < QrNumLanes; lane++) begin : g_lane_cs
@@ -380,37 +369,37 @@ module kc_qr_gen
 `ifndef SYNTHESIS
   // a zero residual sum runs the newton step on 1 with a zero D, so its error term is meaningless
   logic err_checked;
-  assign err_checked = valid_q[YStage] && !(op_q[YStage] == QrRoot && root_q[YStage] == '0);
+  assign err_checked = valid[YStage] && !(op[YStage] == QrRoot && root_q[YStage] == '0);
 `endif
 
-  `KC_ASSERT_KNOWN(gen_issue_valid_known_a, issue_valid_i)
-  `KC_ASSERT(gen_issue_known_a, issue_valid_i |-> !$isunknown(issue_i.op))
-  `KC_ASSERT(gen_diag_known_a, valid_q[SquareStage] && op_q[SquareStage] != QrRoot |-> !$isunknown
+  `KC_ASSERT_KNOWN(gen_pipe_valid_known_a, pipe_valid_i[OutStage:SquareStage])
+  `KC_ASSERT(gen_pipe_known_a, pipe_valid_i[SquareStage] |-> !$isunknown(op[SquareStage]))
+  `KC_ASSERT(gen_diag_known_a, valid[SquareStage] && op[SquareStage] != QrRoot |-> !$isunknown
                                (diag_i))
   `KC_ASSERT(gen_ctx_elem_known_a,
-             valid_q[SquareStage] && op_q[SquareStage] == QrRotate |-> !$isunknown(ctx_elem_i))
-  `KC_ASSERT(gen_res_sum_known_a,
-             valid_q[SquareStage] && op_q[SquareStage] == QrRoot |-> !$isunknown(res_sum_i))
+             valid[SquareStage] && op[SquareStage] == QrRotate |-> !$isunknown(ctx_elem_i))
+  `KC_ASSERT(gen_res_sum_known_a, valid[SquareStage] && op[SquareStage] == QrRoot |-> !$isunknown
+                                  (res_sum_i))
   `KC_ASSERT(gen_square_fits_a,
-             valid_q[SumStage] && op_q[SumStage] != QrRoot |-> square_sum >>> QrResW == '0)
-  `KC_ASSERT(gen_pivot_nonzero_a, valid_q[PivotStage] && op_q[PivotStage] != QrRoot |-> !d_zero)
-  `KC_ASSERT(gen_rsqrt_aligned_a, rsqrt_valid == valid_q[RootStage])
-  `KC_ASSERT(gen_rsqrt_op_a, rsqrt_valid |-> rsqrt_out.col == op_q[RootStage])
-  `KC_ASSERT(gen_norm_fits_a, valid_q[RootStage] |-> norm_wide >> NormW == '0)
+             valid[SumStage] && op[SumStage] != QrRoot |-> square_sum >>> QrResW == '0)
+  `KC_ASSERT(gen_pivot_nonzero_a, valid[PivotStage] && op[PivotStage] != QrRoot |-> !d_zero)
+  `KC_ASSERT(gen_rsqrt_aligned_a, rsqrt_valid == valid[RootStage])
+  `KC_ASSERT(gen_rsqrt_op_a, rsqrt_valid |-> rsqrt_out.col == op[RootStage])
+  `KC_ASSERT(gen_norm_fits_a, valid[RootStage] |-> norm_wide >> NormW == '0)
   `KC_ASSERT(gen_err_range_a, err_checked |-> err_q[ErrW-1] != err_q[ErrW-2])
   `KC_ASSERT(gen_out_known_a, gen_valid_o |-> !$isunknown(gen_o))
   for (genvar lane = 0; lane < QrNumLanes; lane++) begin : g_lane_cs_check
     `KC_ASSERT(gen_lane_cs_a,
                gen_valid_o |-> lane_cs_o[lane].c == gen_o.c && lane_cs_o[lane].s == gen_o.s)
   end
-  `KC_ASSERT(gen_root_zero_a, gen_valid_o && op_q[OutStage] != QrRoot |-> gen_o.root == '0)
-  `KC_COVER(gen_rotate_c, gen_valid_o && op_q[OutStage] == QrRotate)
-  `KC_COVER(gen_recip_c, gen_valid_o && op_q[OutStage] == QrRecip)
-  `KC_COVER(gen_root_zero_c, valid_q[RootStage] && root_tag.zero)
-  `KC_COVER(gen_root_clip_c, valid_q[RootStage] && root_sat)
-  `KC_COVER(gen_root_left_c, valid_q[RootStage] && !root_tag.zero && !root_left[HalfExpW])
-  `KC_COVER(gen_pre_shift_c, valid_q[PivotStage] && pre_half != '0)
-  `KC_COVER(gen_pre_shift_max_c, valid_q[PivotStage] && pre_half == PreHalfW'(MaxPreHalf))
-  `KC_COVER(gen_back_to_back_c, valid_q[SquareStage] && valid_q[SumStage])
+  `KC_ASSERT(gen_root_zero_a, gen_valid_o && op[OutStage] != QrRoot |-> gen_o.root == '0)
+  `KC_COVER(gen_rotate_c, gen_valid_o && op[OutStage] == QrRotate)
+  `KC_COVER(gen_recip_c, gen_valid_o && op[OutStage] == QrRecip)
+  `KC_COVER(gen_root_zero_c, valid[RootStage] && root_tag.zero)
+  `KC_COVER(gen_root_clip_c, valid[RootStage] && root_sat)
+  `KC_COVER(gen_root_left_c, valid[RootStage] && !root_tag.zero && !root_left[HalfExpW])
+  `KC_COVER(gen_pre_shift_c, valid[PivotStage] && pre_half != '0)
+  `KC_COVER(gen_pre_shift_max_c, valid[PivotStage] && pre_half == PreHalfW'(MaxPreHalf))
+  `KC_COVER(gen_back_to_back_c, valid[SquareStage] && valid[SumStage])
 
 endmodule

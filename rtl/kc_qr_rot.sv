@@ -7,9 +7,14 @@ module kc_qr_rot
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                       issue_valid_i,
-    input  kc_qr_issue_t               issue_i,
-    output logic signed  [QrElemW-1:0] ctx_elem_o,
+    input  logic                         issue_valid_i,
+    input  kc_qr_issue_t                 issue_i,
+    input  logic         [QrPipeDepth:1] pipe_valid_i,
+    // no stage past the residual addition, and no entry field, is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t [QrPipeDepth:1] pipe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed  [  QrElemW-1:0] ctx_elem_o,
 
     input logic       [     DataW-1:0] land_data_i,
     input logic                        gen_valid_i,
@@ -52,9 +57,7 @@ module kc_qr_rot
   localparam logic [QrResW-1:0] ResMax = '1;
   localparam logic signed [2*QrCsW:0] CsNormTolerance = (2 * QrCsW + 1)'(1) <<< 25;
 
-  logic [LastStage:1] valid_q;
-  kc_qr_issue_t issue_q[LastStage:1];
-  logic issue_rot_op;
+  logic [LastStage:1] valid;
 
   logic [QrElems-1:0][QrElemW-1:0] issue_elem;
   logic signed [QrElemW-1:0] ctx_elem_q;
@@ -105,22 +108,11 @@ module kc_qr_rot
     return {slot, ctx};
   endfunction
 
-  // pipeline of the issued ops that touch the array
-  assign issue_rot_op = issue_valid_i &&
-      (issue_i.op inside {QrMove, QrZeroRow, QrLoad, QrRotate, QrWbRow});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LastStage-1:1], issue_rot_op};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_rot_op) issue_q[1] <= issue_i;
-    for (int n = 2; n <= LastStage; n++) begin
-      if (valid_q[n-1]) issue_q[n] <= issue_q[n-1];
+  // issued ops that touch the array
+  always_comb begin
+    for (int n = 1; n <= LastStage; n++) begin
+      valid[n] = pipe_valid_i[n] &&
+          (pipe_i[n].op inside {QrMove, QrZeroRow, QrLoad, QrRotate, QrWbRow});
     end
   end
 
@@ -136,46 +128,46 @@ module kc_qr_rot
       prod_rotate_q <= 1'b0;
       prod_load_q   <= 1'b0;
     end else begin
-      prod_rotate_q <= valid_q[ProdStage-1] && issue_q[ProdStage-1].op == QrRotate;
-      prod_load_q   <= valid_q[ProdStage-1] && issue_q[ProdStage-1].op == QrLoad;
+      prod_rotate_q <= valid[ProdStage-1] && pipe_i[ProdStage-1].op == QrRotate;
+      prod_load_q   <= valid[ProdStage-1] && pipe_i[ProdStage-1].op == QrLoad;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[QrOperandAt]) load_negate_q[QrOperandAt+1] <= ctx_elem_q[QrElemW-1];
+    if (valid[QrOperandAt]) load_negate_q[QrOperandAt+1] <= ctx_elem_q[QrElemW-1];
     for (int n = QrOperandAt + 2; n <= ProdStage; n++) begin
-      if (valid_q[n-1]) load_negate_q[n] <= load_negate_q[n-1];
+      if (valid[n-1]) load_negate_q[n] <= load_negate_q[n-1];
     end
   end
 
   assign ctx_elem_o = ctx_elem_q;
 
   // lane controls
-  assign fetch_valid = valid_q[FetchStage] && issue_q[FetchStage].op inside {QrRotate, QrLoad};
-  assign sum_valid = valid_q[SumStage] && issue_q[SumStage].op inside {QrRotate, QrLoad};
-  assign sum_load = valid_q[SumStage] && issue_q[SumStage].op == QrLoad;
-  assign clip_valid = valid_q[ClipStage] && issue_q[ClipStage].op inside {QrRotate, QrLoad};
-  assign move_valid = valid_q[LandStage] && issue_q[LandStage].op == QrMove;
-  assign zero_row_at_land = valid_q[LandStage] && issue_q[LandStage].op == QrZeroRow;
-  assign round_valid = valid_q[RoundStage] && issue_q[RoundStage].op == QrWbRow &&
-      !issue_q[RoundStage].empty;
-  assign beat_step = valid_q[BeatStage-1] && issue_q[BeatStage-1].op == QrWbRow;
-  assign wr_valid = valid_q[WriteStage] && issue_q[WriteStage].op inside {QrMove, QrRotate};
-  assign zero_row_at_write = valid_q[WriteStage] && issue_q[WriteStage].op == QrZeroRow;
-  assign rotate_at_write = valid_q[WriteStage] && issue_q[WriteStage].op == QrRotate;
+  assign fetch_valid = valid[FetchStage] && pipe_i[FetchStage].op inside {QrRotate, QrLoad};
+  assign sum_valid = valid[SumStage] && pipe_i[SumStage].op inside {QrRotate, QrLoad};
+  assign sum_load = valid[SumStage] && pipe_i[SumStage].op == QrLoad;
+  assign clip_valid = valid[ClipStage] && pipe_i[ClipStage].op inside {QrRotate, QrLoad};
+  assign move_valid = valid[LandStage] && pipe_i[LandStage].op == QrMove;
+  assign zero_row_at_land = valid[LandStage] && pipe_i[LandStage].op == QrZeroRow;
+  assign round_valid = valid[RoundStage] && pipe_i[RoundStage].op == QrWbRow &&
+      !pipe_i[RoundStage].empty;
+  assign beat_step = valid[BeatStage-1] && pipe_i[BeatStage-1].op == QrWbRow;
+  assign wr_valid = valid[WriteStage] && pipe_i[WriteStage].op inside {QrMove, QrRotate};
+  assign zero_row_at_write = valid[WriteStage] && pipe_i[WriteStage].op == QrZeroRow;
+  assign rotate_at_write = valid[WriteStage] && pipe_i[WriteStage].op == QrRotate;
 
   always_comb begin
     for (int k = 0; k < QrElems; k++) begin
-      clip_zero_v[k] = (issue_q[ClipStage].op == QrRotate) && (k == int'(issue_q[ClipStage].col));
+      clip_zero_v[k] = (pipe_i[ClipStage].op == QrRotate) && (k == int'(pipe_i[ClipStage].col));
       if (k == QrBElem) begin
         move_keep[k] = 1'b1;
         move_elem[k] = land_data_i[QrBElemOut*AW+:AW];
-        beat_keep[k] = !issue_q[BeatStage-1].empty;
+        beat_keep[k] = !pipe_i[BeatStage-1].empty;
       end else begin
-        move_keep[k] = k < int'(issue_q[LandStage].cols);
+        move_keep[k] = k < int'(pipe_i[LandStage].cols);
         move_elem[k] = land_data_i[k*AW+:AW];
-        beat_keep[k] = !issue_q[BeatStage-1].empty && (k >= int'(issue_q[BeatStage-1].col)) &&
-            (k < int'(issue_q[BeatStage-1].cols));
+        beat_keep[k] = !pipe_i[BeatStage-1].empty && (k >= int'(pipe_i[BeatStage-1].col)) &&
+            (k < int'(pipe_i[BeatStage-1].cols));
       end
     end
   end
@@ -188,7 +180,7 @@ module kc_qr_rot
         .issue_entry_i(entry_of(issue_i.slot, issue_i.ctx)),
         .issue_elem_o (issue_elem[k]),
         .fetch_valid_i(fetch_valid),
-        .fetch_entry_i(entry_of(issue_q[FetchStage].slot, issue_q[FetchStage].ctx)),
+        .fetch_entry_i(entry_of(pipe_i[FetchStage].slot, pipe_i[FetchStage].ctx)),
         .fetch_elem_o (fetch_elem[k]),
         .prod_valid_i (prod_rotate_q),
         .c_i          (lane_cs_i[k].c),
@@ -203,13 +195,13 @@ module kc_qr_rot
         .move_valid_i (move_valid),
         .move_keep_i  (move_keep[k]),
         .move_elem_i  (move_elem[k]),
-        .move_shift_i (issue_q[LandStage].shift),
+        .move_shift_i (pipe_i[LandStage].shift),
         .round_valid_i(round_valid),
         .round_shift_i(fmt_i.r_shift),
         .beat_valid_i (beat_step),
         .beat_keep_i  (beat_keep[k]),
         .wr_valid_i   (wr_valid),
-        .wr_entry_i   (entry_of(issue_q[WriteStage].slot, issue_q[WriteStage].ctx)),
+        .wr_entry_i   (entry_of(pipe_i[WriteStage].slot, pipe_i[WriteStage].ctx)),
         .v_clip_o     (v_clip[k]),
         .r_new_o      (r_new[k]),
         .v_new_o      (v_new[k]),
@@ -223,25 +215,25 @@ module kc_qr_rot
 
   // clip of c or s, carried to the write
   always_ff @(posedge clk_i) begin
-    if (valid_q[ProdStage]) gen_sat_q[SumStage] <= prod_rotate_q && gen_i.sat;
-    if (valid_q[SumStage]) gen_sat_q[ClipStage] <= gen_sat_q[SumStage];
-    if (valid_q[ClipStage]) wb_sat_q <= gen_sat_q[ClipStage];
+    if (valid[ProdStage]) gen_sat_q[SumStage] <= prod_rotate_q && gen_i.sat;
+    if (valid[SumStage]) gen_sat_q[ClipStage] <= gen_sat_q[SumStage];
+    if (valid[ClipStage]) wb_sat_q <= gen_sat_q[ClipStage];
   end
 
   // r row and context write-back
-  assign rrow_wr_valid_o = valid_q[WriteStage] && issue_q[WriteStage].op inside {QrLoad, QrRotate};
-  assign rrow_wr_o.slot = issue_q[WriteStage].slot;
-  assign rrow_wr_o.row = issue_q[WriteStage].col;
+  assign rrow_wr_valid_o = valid[WriteStage] && pipe_i[WriteStage].op inside {QrLoad, QrRotate};
+  assign rrow_wr_o.slot = pipe_i[WriteStage].slot;
+  assign rrow_wr_o.row = pipe_i[WriteStage].col;
   assign rrow_wr_o.data = r_new;
 
-  assign ctx_wb_valid_o = valid_q[WriteStage] && (issue_q[WriteStage].op != QrWbRow);
-  assign ctx_wb_o.slot = issue_q[WriteStage].slot;
-  assign ctx_wb_o.ctx = issue_q[WriteStage].ctx;
+  assign ctx_wb_valid_o = valid[WriteStage] && (pipe_i[WriteStage].op != QrWbRow);
+  assign ctx_wb_o.slot = pipe_i[WriteStage].slot;
+  assign ctx_wb_o.ctx = pipe_i[WriteStage].ctx;
 
   always_comb begin
     ctx_wb_o.nonzero = '0;
     ctx_wb_o.sat = 1'b0;
-    unique case (issue_q[WriteStage].op)
+    unique case (pipe_i[WriteStage].op)
       QrMove: begin
         ctx_wb_o.nonzero = v_nonzero[QrMaxCols-1:0];
         ctx_wb_o.sat = |v_sat;
@@ -262,7 +254,7 @@ module kc_qr_rot
     if (zero_row_at_land) b_square_q <= SquareW'(land_b * land_b);
   end
 
-  assign b_square_shifted = ShiftedSquareW'(b_square_q) << {issue_q[WriteStage].shift, 1'b0};
+  assign b_square_shifted = ShiftedSquareW'(b_square_q) << {pipe_i[WriteStage].shift, 1'b0};
   assign zero_row_value = (b_square_shifted > ShiftedSquareW'(ResMax)) ? ResMax :
       QrResW'(b_square_shifted);
   assign v_last = v_clip[QrBElem];
@@ -270,7 +262,7 @@ module kc_qr_rot
   assign v_last_lo = $signed({1'b0, v_last[SplitW-1:0]});
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[ClipStage] && issue_q[ClipStage].op == QrRotate) begin
+    if (valid[ClipStage] && pipe_i[ClipStage].op == QrRotate) begin
       v_hi_hi_q <= PartW'(v_last_hi * v_last_hi);
       v_hi_lo_q <= PartW'(v_last_hi * v_last_lo);
       v_lo_lo_q <= PartW'(v_last_lo * v_last_lo);
@@ -289,9 +281,9 @@ module kc_qr_rot
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[WriteStage]) begin
-      res_add_q.slot  <= issue_q[WriteStage].slot;
-      res_add_q.value <= (issue_q[WriteStage].op == QrZeroRow) ? zero_row_value : v_last_square;
+    if (valid[WriteStage]) begin
+      res_add_q.slot  <= pipe_i[WriteStage].slot;
+      res_add_q.value <= (pipe_i[WriteStage].op == QrZeroRow) ? zero_row_value : v_last_square;
     end
   end
 
@@ -309,9 +301,9 @@ module kc_qr_rot
 
   always_ff @(posedge clk_i) begin
     if (beat_step) begin
-      beat_slot_q  <= issue_q[BeatStage-1].slot;
-      beat_index_q <= issue_q[BeatStage-1].col;
-      beat_last_q  <= issue_q[BeatStage-1].last;
+      beat_slot_q  <= pipe_i[BeatStage-1].slot;
+      beat_index_q <= pipe_i[BeatStage-1].col;
+      beat_last_q  <= pipe_i[BeatStage-1].last;
     end
   end
 
@@ -343,18 +335,18 @@ module kc_qr_rot
     ctx_clash = 1'b0;
     row_clash = 1'b0;
     for (int n = 1; n <= WriteStage; n++) begin
-      if (valid_q[n] && issue_q[n].op inside {QrMove, QrLoad, QrRotate} &&
+      if (valid[n] && pipe_i[n].op inside {QrMove, QrLoad, QrRotate} &&
           issue_i.op inside {QrMove, QrLoad, QrRotate} &&
           entry_of(
-              issue_q[n].slot, issue_q[n].ctx
+              pipe_i[n].slot, pipe_i[n].ctx
           ) == entry_of(
               issue_i.slot, issue_i.ctx
           )) begin
         ctx_clash = 1'b1;
       end
-      if (valid_q[n] && issue_q[n].op inside {QrLoad, QrRotate} &&
-          issue_i.op inside {QrLoad, QrRotate} && issue_q[n].slot == issue_i.slot &&
-          issue_q[n].col == issue_i.col) begin
+      if (valid[n] && pipe_i[n].op inside {QrLoad, QrRotate} &&
+          issue_i.op inside {QrLoad, QrRotate} && pipe_i[n].slot == issue_i.slot &&
+          pipe_i[n].col == issue_i.col) begin
         row_clash = 1'b1;
       end
     end
@@ -369,12 +361,11 @@ module kc_qr_rot
   `KC_ASSERT(rot_ctx_clash_a, issue_valid_i |-> !ctx_clash)
   `KC_ASSERT(rot_row_clash_a, issue_valid_i |-> !row_clash)
   `KC_ASSERT(rot_prod_rotate_a,
-             prod_rotate_q == (valid_q[ProdStage] && issue_q[ProdStage].op == QrRotate))
-  `KC_ASSERT(rot_prod_load_a,
-             prod_load_q == (valid_q[ProdStage] && issue_q[ProdStage].op == QrLoad))
+             prod_rotate_q == (valid[ProdStage] && pipe_i[ProdStage].op == QrRotate))
+  `KC_ASSERT(rot_prod_load_a, prod_load_q == (valid[ProdStage] && pipe_i[ProdStage].op == QrLoad))
   `KC_ASSERT(
       rot_load_sign_a,
-      prod_load_q |-> load_negate_q[ProdStage] == fetch_elem[issue_q[ProdStage].col][QrElemW-1])
+      prod_load_q |-> load_negate_q[ProdStage] == fetch_elem[pipe_i[ProdStage].col][QrElemW-1])
   `KC_ASSERT(rot_gen_valid_a, prod_rotate_q |-> gen_valid_i && !$isunknown(gen_i))
   for (genvar k = 0; k < QrElems; k++) begin : g_lane_cs_check
     `KC_ASSERT(rot_lane_cs_a,
@@ -389,27 +380,27 @@ module kc_qr_rot
              wr_valid |-> !zero_row_at_write && !rrow_wr_valid_o || rotate_at_write)
   `KC_ASSERT(rot_ctx_write_known_a, wr_valid |-> !$isunknown(v_new))
   `KC_ASSERT(rot_one_row_write_a,
-             rrow_wr_valid_o |-> issue_q[WriteStage].op inside {QrLoad, QrRotate})
+             rrow_wr_valid_o |-> pipe_i[WriteStage].op inside {QrLoad, QrRotate})
   `KC_ASSERT(rot_row_write_known_a, rrow_wr_valid_o |-> !$isunknown(rrow_wr_o))
   `KC_ASSERT(rot_ctx_wb_ops_a,
-             ctx_wb_valid_o |-> issue_q[WriteStage].op inside {QrMove, QrZeroRow, QrLoad, QrRotate})
+             ctx_wb_valid_o |-> pipe_i[WriteStage].op inside {QrMove, QrZeroRow, QrLoad, QrRotate})
   `KC_ASSERT(rot_ctx_wb_known_a, ctx_wb_valid_o |-> !$isunknown(ctx_wb_o))
   `KC_ASSERT(rot_one_res_add_a,
-             res_add_valid_o |-> issue_q[ResAddStage].op inside {QrZeroRow, QrRotate})
+             res_add_valid_o |-> pipe_i[ResAddStage].op inside {QrZeroRow, QrRotate})
   `KC_ASSERT(rot_square_source_a, rotate_at_write |-> v_last_square == QrResW'($signed
                                   (v_new[QrBElem]) * $signed(v_new[QrBElem])))
   `KC_ASSERT(rot_res_add_known_a, res_add_valid_o |-> !$isunknown(res_add_o))
-  `KC_ASSERT(rot_beat_ops_a, beat_valid_o |-> issue_q[BeatStage].op == QrWbRow)
+  `KC_ASSERT(rot_beat_ops_a, beat_valid_o |-> pipe_i[BeatStage].op == QrWbRow)
   `KC_ASSERT(rot_empty_beat_zero_a,
-             beat_valid_o && issue_q[BeatStage].empty |-> beat_o.data == '0 && !beat_o.sat)
+             beat_valid_o && pipe_i[BeatStage].empty |-> beat_o.data == '0 && !beat_o.sat)
   `KC_ASSERT(rot_beat_known_a, beat_valid_o |-> !$isunknown(beat_o))
-  `KC_COVER(rot_rotate_finished_c, res_add_valid_o && issue_q[ResAddStage].op == QrRotate)
-  `KC_COVER(rot_zero_row_c, res_add_valid_o && issue_q[ResAddStage].op == QrZeroRow)
+  `KC_COVER(rot_rotate_finished_c, res_add_valid_o && pipe_i[ResAddStage].op == QrRotate)
+  `KC_COVER(rot_zero_row_c, res_add_valid_o && pipe_i[ResAddStage].op == QrZeroRow)
   `KC_COVER(rot_zero_row_clip_c, zero_row_at_write && b_square_shifted > ShiftedSquareW'(ResMax))
   `KC_COVER(rot_load_negated_c, prod_load_q && load_negate_q[ProdStage])
-  `KC_COVER(rot_load_clip_c, rrow_wr_valid_o && issue_q[WriteStage].op == QrLoad && |r_sat)
+  `KC_COVER(rot_load_clip_c, rrow_wr_valid_o && pipe_i[WriteStage].op == QrLoad && |r_sat)
   `KC_COVER(rot_rotate_clip_c, rotate_at_write && ctx_wb_o.sat)
-  `KC_COVER(rot_empty_beat_c, beat_valid_o && issue_q[BeatStage].empty)
+  `KC_COVER(rot_empty_beat_c, beat_valid_o && pipe_i[BeatStage].empty)
   `KC_COVER(rot_beat_clip_c, beat_valid_o && beat_o.sat)
   `KC_COVER(rot_back_to_back_c, prod_rotate_q && sum_valid && clip_valid)
 

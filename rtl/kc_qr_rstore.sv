@@ -10,6 +10,11 @@ module kc_qr_rstore
     input  kc_qr_bind_t                     bind_i,
     input  logic                            issue_valid_i,
     input  kc_qr_issue_t                    issue_i,
+    input  logic            [QrPipeDepth:1] pipe_valid_i,
+    // only op, slot, col, cols and empty up to the residual addition are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kc_qr_issue_t    [QrPipeDepth:1] pipe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic signed     [  QrElemW-1:0] diag_o,
     output logic            [   QrResW-1:0] res_sum_o,
     output kc_qr_row_t                      rrow_o,
@@ -32,7 +37,7 @@ module kc_qr_rstore
   localparam int unsigned RamDepth = NumSlots * QrMaxCols;
   localparam int unsigned RowW = $bits(kc_qr_row_t);
   localparam int unsigned LenW = $clog2(QrElemW + 1);
-  localparam int unsigned NumStages = QrResAddAt;
+  localparam int unsigned LastStage = QrResAddAt;
   localparam int unsigned ThreshW = EpsW + (1 << QrShiftW) - 1;
 
   // exponent steps
@@ -44,14 +49,6 @@ module kc_qr_rstore
   localparam int unsigned FxSumW = QrFxW + 2;
 
   typedef logic [QrElemW-1:0] mag_t;
-
-  typedef struct packed {
-    kc_qr_op_e op;
-    logic [SlotW-1:0] slot;
-    logic [QrColW-1:0] col;
-    logic [QrColsW-1:0] cols;
-    logic empty;
-  } stage_t;
 
   function automatic mag_t magnitude(input logic signed [QrElemW-1:0] value);
     return value[QrElemW-1] ? mag_t'(-value) : mag_t'(value);
@@ -72,10 +69,6 @@ module kc_qr_rstore
   function automatic logic op_reads_row(input kc_qr_op_e op);
     return op == QrRotate || op == QrBack || op == QrWbRow;
   endfunction
-
-  stage_t issue_stage;
-  stage_t [NumStages:1] stage_q;
-  logic [NumStages:1] stage_valid_q;
 
   logic row_read;
   logic [RowAddrW-1:0] row_read_addr;
@@ -132,25 +125,6 @@ module kc_qr_rstore
   kc_qr_exp_t exp_q;
   logic exp_valid_q;
 
-  // issue pipeline
-  assign issue_stage.op    = issue_i.op;
-  assign issue_stage.slot  = issue_i.slot;
-  assign issue_stage.col   = issue_i.col;
-  assign issue_stage.cols  = issue_i.cols;
-  assign issue_stage.empty = issue_i.empty;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[NumStages-1:1], issue_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_q <= {stage_q[NumStages-1:1], issue_stage};
-  end
-
   // operands at I+1
   always_ff @(posedge clk_i) begin
     if (issue_valid_i) begin
@@ -160,8 +134,8 @@ module kc_qr_rstore
   end
 
   // r ram
-  assign row_read = stage_valid_q[QrRowReadAt] && op_reads_row(stage_q[QrRowReadAt].op);
-  assign row_read_addr = {stage_q[QrRowReadAt].slot, stage_q[QrRowReadAt].col};
+  assign row_read = pipe_valid_i[QrRowReadAt] && op_reads_row(pipe_i[QrRowReadAt].op);
+  assign row_read_addr = {pipe_i[QrRowReadAt].slot, pipe_i[QrRowReadAt].col};
   assign row_write_addr = {rrow_wr_i.slot, rrow_wr_i.row};
 
   kc_ram_1r1w #(
@@ -182,9 +156,9 @@ module kc_qr_rstore
 
   // slot format and reciprocal at I+19
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q[QrRowReadAt]) begin
-      fmt_o   <= fmt_q[stage_q[QrRowReadAt].slot];
-      recip_o <= recip_q[stage_q[QrRowReadAt].slot][stage_q[QrRowReadAt].col];
+    if (pipe_valid_i[QrRowReadAt]) begin
+      fmt_o   <= fmt_q[pipe_i[QrRowReadAt].slot];
+      recip_o <= recip_q[pipe_i[QrRowReadAt].slot][pipe_i[QrRowReadAt].col];
     end
   end
 
@@ -211,24 +185,23 @@ module kc_qr_rstore
         written_q[rrow_wr_i.slot][rrow_wr_i.row] <= 1'b1;
       end
       if (recip_write) begin
-        recip_ok_q[stage_q[QrGenOutAt].slot][stage_q[QrGenOutAt].col] <= 1'b1;
+        recip_ok_q[pipe_i[QrGenOutAt].slot][pipe_i[QrGenOutAt].col] <= 1'b1;
       end
     end
   end
 
   // reciprocals and residual root from the generator
-  assign recip_write = gen_valid_i && stage_valid_q[QrGenOutAt] &&
-      stage_q[QrGenOutAt].op == QrRecip;
-  assign root_write = gen_valid_i && stage_valid_q[QrGenOutAt] && stage_q[QrGenOutAt].op == QrRoot;
+  assign recip_write = gen_valid_i && pipe_valid_i[QrGenOutAt] && pipe_i[QrGenOutAt].op == QrRecip;
+  assign root_write  = gen_valid_i && pipe_valid_i[QrGenOutAt] && pipe_i[QrGenOutAt].op == QrRoot;
 
   always_ff @(posedge clk_i) begin
     if (recip_write) begin
-      recip_q[stage_q[QrGenOutAt].slot][stage_q[QrGenOutAt].col].y <= gen_i.y;
-      recip_q[stage_q[QrGenOutAt].slot][stage_q[QrGenOutAt].col].half_exp <= gen_i.half_exp;
+      recip_q[pipe_i[QrGenOutAt].slot][pipe_i[QrGenOutAt].col].y <= gen_i.y;
+      recip_q[pipe_i[QrGenOutAt].slot][pipe_i[QrGenOutAt].col].half_exp <= gen_i.half_exp;
     end
     if (root_write) begin
-      root_q[stage_q[QrGenOutAt].slot] <= gen_i.root;
-      root_sat_q[stage_q[QrGenOutAt].slot] <= gen_i.sat;
+      root_q[pipe_i[QrGenOutAt].slot] <= gen_i.root;
+      root_sat_q[pipe_i[QrGenOutAt].slot] <= gen_i.sat;
     end
   end
 
@@ -309,7 +282,7 @@ module kc_qr_rstore
   // exponent choice
   always_comb begin
     for (int step = 0; step < ExpSteps; step++) begin
-      exp_at[step] = stage_valid_q[ExpReadAt+step] && stage_q[ExpReadAt+step].op == QrExp;
+      exp_at[step] = pipe_valid_i[ExpReadAt+step] && pipe_i[ExpReadAt+step].op == QrExp;
     end
   end
 
@@ -319,21 +292,21 @@ module kc_qr_rstore
     if (exp_at[0]) begin
       for (int row = 0; row < QrMaxCols; row++) begin
         logic used;
-        used = QrColsW'(row) < stage_q[ExpReadAt].cols;
-        if (used && written_q[stage_q[ExpReadAt].slot][row]) begin
-          exp_value_q[row] <= row_max_q[stage_q[ExpReadAt].slot][row];
-          exp_z_q[row] <= z_abs_q[stage_q[ExpReadAt].slot][row];
+        used = QrColsW'(row) < pipe_i[ExpReadAt].cols;
+        if (used && written_q[pipe_i[ExpReadAt].slot][row]) begin
+          exp_value_q[row] <= row_max_q[pipe_i[ExpReadAt].slot][row];
+          exp_z_q[row] <= z_abs_q[pipe_i[ExpReadAt].slot][row];
         end else begin
           exp_value_q[row] <= '0;
           exp_z_q[row] <= '0;
         end
-        exp_half_q[row] <= used ? recip_q[stage_q[ExpReadAt].slot][row].half_exp : HalfExpMax;
+        exp_half_q[row] <= used ? recip_q[pipe_i[ExpReadAt].slot][row].half_exp : HalfExpMax;
       end
-      exp_value_q[QrMaxCols] <= root_q[stage_q[ExpReadAt].slot];
-      exp_root_q[1] <= root_q[stage_q[ExpReadAt].slot];
-      exp_root_sat_q[1] <= root_sat_q[stage_q[ExpReadAt].slot];
-      exp_recip_all_q[1] <= (recip_ok_q[stage_q[ExpReadAt].slot] |
-          ~((QrMaxCols'(1) << stage_q[ExpReadAt].cols) - QrMaxCols'(1))) == '1;
+      exp_value_q[QrMaxCols] <= root_q[pipe_i[ExpReadAt].slot];
+      exp_root_q[1] <= root_q[pipe_i[ExpReadAt].slot];
+      exp_root_sat_q[1] <= root_sat_q[pipe_i[ExpReadAt].slot];
+      exp_recip_all_q[1] <= (recip_ok_q[pipe_i[ExpReadAt].slot] |
+          ~((QrMaxCols'(1) << pipe_i[ExpReadAt].cols) - QrMaxCols'(1))) == '1;
     end
   end
 
@@ -424,7 +397,7 @@ module kc_qr_rstore
 
   always_ff @(posedge clk_i) begin
     if (exp_at[6]) begin
-      exp_q.slot     <= stage_q[QrWriteAt-1].slot;
+      exp_q.slot     <= pipe_i[QrWriteAt-1].slot;
       exp_q.r_shift  <= exp_shift_q[6];
       exp_q.fx       <= exp_fx_q[6];
       exp_q.residual <= res_clip ? QrOutMax : root_shifted[QrOutW-1:0];
@@ -458,51 +431,50 @@ module kc_qr_rstore
   `KC_ASSERT(rstore_rank_req_known_a, rank_req_valid_i |-> !$isunknown(rank_req_i))
   `KC_ASSERT(rstore_exp_known_a, exp_valid_o |-> !$isunknown(exp_o))
   `KC_ASSERT(rstore_gen_known_a,
-             gen_valid_i && (stage_q[QrGenOutAt].op inside {QrRecip, QrRoot}) |-> !$isunknown(gen_i
-                                                                                                 ))
+             gen_valid_i && (pipe_i[QrGenOutAt].op inside {QrRecip, QrRoot}) |-> !$isunknown(gen_i))
 
   // every row write and residual addition belongs to the operation issued for it
   `KC_ASSERT(
       rstore_row_write_op_a,
-      rrow_wr_valid_i |-> stage_valid_q[QrWriteAt] && (stage_q[QrWriteAt].op inside {QrLoad, QrRotate}) && stage_q[QrWriteAt].slot == rrow_wr_i.slot && stage_q[QrWriteAt].col == rrow_wr_i.row)
+      rrow_wr_valid_i |-> pipe_valid_i[QrWriteAt] && (pipe_i[QrWriteAt].op inside {QrLoad, QrRotate}) && pipe_i[QrWriteAt].slot == rrow_wr_i.slot && pipe_i[QrWriteAt].col == rrow_wr_i.row)
   `KC_ASSERT(
       rstore_row_write_made_a,
-      stage_valid_q[QrWriteAt] && (stage_q[QrWriteAt].op inside {QrLoad, QrRotate}) |-> rrow_wr_valid_i)
+      pipe_valid_i[QrWriteAt] && (pipe_i[QrWriteAt].op inside {QrLoad, QrRotate}) |-> rrow_wr_valid_i)
   `KC_ASSERT(
       rstore_res_add_op_a,
-      res_add_valid_i |-> stage_valid_q[QrResAddAt] && (stage_q[QrResAddAt].op inside {QrZeroRow, QrRotate}) && stage_q[QrResAddAt].slot == res_add_i.slot)
+      res_add_valid_i |-> pipe_valid_i[QrResAddAt] && (pipe_i[QrResAddAt].op inside {QrZeroRow, QrRotate}) && pipe_i[QrResAddAt].slot == res_add_i.slot)
   `KC_ASSERT(rstore_res_add_made_a,
-             stage_valid_q[QrResAddAt] && stage_q[QrResAddAt].op == QrZeroRow |-> res_add_valid_i)
+             pipe_valid_i[QrResAddAt] && pipe_i[QrResAddAt].op == QrZeroRow |-> res_add_valid_i)
   `KC_ASSERT(
       rstore_gen_op_a,
-      gen_valid_i |-> stage_valid_q[QrGenOutAt] && (stage_q[QrGenOutAt].op inside {QrRotate, QrRecip, QrRoot}))
+      gen_valid_i |-> pipe_valid_i[QrGenOutAt] && (pipe_i[QrGenOutAt].op inside {QrRotate, QrRecip, QrRoot}))
   `KC_ASSERT(
       rstore_gen_made_a,
-      stage_valid_q[QrGenOutAt] && (stage_q[QrGenOutAt].op inside {QrRecip, QrRoot}) |-> gen_valid_i)
+      pipe_valid_i[QrGenOutAt] && (pipe_i[QrGenOutAt].op inside {QrRecip, QrRoot}) |-> gen_valid_i)
 
   // a row is busy from issue to write-back, so the ram never reads the word being written
   `KC_ASSERT(rstore_read_not_written_a,
              row_read && rrow_wr_valid_i |-> row_read_addr != row_write_addr)
   `KC_ASSERT(
       rstore_read_loaded_row_a,
-      row_read && !(stage_q[QrRowReadAt].op == QrWbRow && stage_q[QrRowReadAt].empty) |-> written_q[stage_q[QrRowReadAt].slot][stage_q[QrRowReadAt].col])
+      row_read && !(pipe_i[QrRowReadAt].op == QrWbRow && pipe_i[QrRowReadAt].empty) |-> written_q[pipe_i[QrRowReadAt].slot][pipe_i[QrRowReadAt].col])
   `KC_ASSERT(rstore_diag_positive_a, rrow_wr_valid_i |-> $signed(rrow_wr_i.data[rrow_wr_i.row]) > 0)
 
   // a bound slot has nothing in flight
   `KC_ASSERT(
       rstore_bind_idle_a,
       bind_valid_i |-> !(issue_valid_i && issue_i.slot == bind_i.slot) && !(rrow_wr_valid_i && rrow_wr_i.slot == bind_i.slot) && !(res_add_valid_i && res_add_i.slot == bind_i.slot) && !(max_valid_q && max_slot_q == bind_i.slot) && !(group_valid_q && group_slot_q == bind_i.slot))
-  for (genvar stage = 1; stage <= NumStages; stage++) begin : g_bind_check
+  for (genvar stage = 1; stage <= LastStage; stage++) begin : g_bind_check
     `KC_ASSERT(rstore_bind_stage_idle_a,
-               bind_valid_i |-> !(stage_valid_q[stage] && stage_q[stage].slot == bind_i.slot))
+               bind_valid_i |-> !(pipe_valid_i[stage] && pipe_i[stage].slot == bind_i.slot))
   end
 
   // the row maxima of the slot have settled when its exponent is chosen
   `KC_ASSERT(
       rstore_exp_rows_settled_a,
-      exp_at[0] |-> !(rrow_wr_valid_i && rrow_wr_i.slot == stage_q[ExpReadAt].slot) && !(max_valid_q && max_slot_q == stage_q[ExpReadAt].slot) && !(group_valid_q && group_slot_q == stage_q[ExpReadAt].slot))
-  `KC_ASSERT(rstore_exp_op_a, exp_valid_o |-> stage_q[QrWriteAt].op == QrExp)
-  `KC_ASSERT(rstore_exp_slot_a, exp_valid_o |-> stage_q[QrWriteAt].slot == exp_o.slot)
+      exp_at[0] |-> !(rrow_wr_valid_i && rrow_wr_i.slot == pipe_i[ExpReadAt].slot) && !(max_valid_q && max_slot_q == pipe_i[ExpReadAt].slot) && !(group_valid_q && group_slot_q == pipe_i[ExpReadAt].slot))
+  `KC_ASSERT(rstore_exp_op_a, exp_valid_o |-> pipe_i[QrWriteAt].op == QrExp)
+  `KC_ASSERT(rstore_exp_slot_a, exp_valid_o |-> pipe_i[QrWriteAt].slot == exp_o.slot)
   `KC_ASSERT(
       rstore_fx_range_a,
       exp_at[3] && exp_z_len_q != '0 && exp_recip_all_q[3] |-> fx_sum >= 0 && fx_sum < FxSumW'(1 << QrFxW))

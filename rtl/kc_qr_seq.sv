@@ -22,6 +22,8 @@ module kc_qr_seq
     input  kc_qr_rd_done_t                    rd_done_i,
     output logic                              issue_valid_o,
     output kc_qr_issue_t                      issue_o,
+    output logic             [ QrPipeDepth:1] pipe_valid_o,
+    output kc_qr_issue_t     [ QrPipeDepth:1] pipe_o,
     input  logic                              ctx_wb_valid_i,
     input  kc_qr_ctx_wb_t                     ctx_wb_i,
     output logic                              rank_req_valid_o,
@@ -39,7 +41,7 @@ module kc_qr_seq
 );
 
   localparam int unsigned CreditW = $clog2(QrWbCredits + 1);
-  localparam int unsigned PipeDepth = QrDoneAt - 1;
+  localparam int unsigned DoneStage = QrDoneAt - 1;
 
   function automatic logic [NumSlots-1:0] first_slot(input logic [NumSlots-1:0] request);
     return request & (~request + NumSlots'(1));
@@ -63,11 +65,8 @@ module kc_qr_seq
   endfunction
 
   // issued operations, stage k holding the one issued k cycles ago
-  logic [PipeDepth:1] pipe_valid_q;
-  kc_qr_op_e [PipeDepth:1] pipe_op_q;
-  logic [PipeDepth:1][SlotW-1:0] pipe_slot_q;
-  logic [PipeDepth:1][QrCtxW-1:0] pipe_ctx_q;
-  logic [PipeDepth:1][QrColW-1:0] pipe_col_q;
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
 
   logic [NumSlots-1:0] bound, cand, grant, rank_want, rank_sel, rank_ans, end_want, end_sel;
   logic [NumSlots-1:0] idle, wb_hit, done_hit;
@@ -96,12 +95,12 @@ module kc_qr_seq
   end
 
   // pipe stages seen by the slots
-  assign wb_stage   = pipe_valid_q[QrWriteAt] && ctx_op(pipe_op_q[QrWriteAt]);
-  assign done_stage = pipe_valid_q[PipeDepth];
+  assign wb_stage   = pipe_valid[QrWriteAt] && ctx_op(pipe[QrWriteAt].op);
+  assign done_stage = pipe_valid[DoneStage];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
-    assign wb_hit[slot] = wb_stage && (pipe_slot_q[QrWriteAt] == SlotW'(slot));
-    assign done_hit[slot] = done_stage && (pipe_slot_q[PipeDepth] == SlotW'(slot));
+    assign wb_hit[slot] = wb_stage && (pipe[QrWriteAt].slot == SlotW'(slot));
+    assign done_hit[slot] = done_stage && (pipe[DoneStage].slot == SlotW'(slot));
     assign err_now[slot] = (rd_err_valid_i && (rd_err_slot_i == SlotW'(slot))) ||
         (rd_done_valid_i && rd_done_i.err && (rd_done_i.slot == SlotW'(slot)));
     assign grant[slot] = issue_ok && (grant_slot == SlotW'(slot));
@@ -123,9 +122,9 @@ module kc_qr_seq
         .rd_done_valid_i  (rd_done_valid_i),
         .rd_done_i        (rd_done_i),
         .wb_valid_i       (wb_hit[slot]),
-        .wb_op_i          (pipe_op_q[QrWriteAt]),
-        .wb_ctx_i         (pipe_ctx_q[QrWriteAt]),
-        .wb_col_i         (pipe_col_q[QrWriteAt]),
+        .wb_op_i          (pipe[QrWriteAt].op),
+        .wb_ctx_i         (pipe[QrWriteAt].ctx),
+        .wb_col_i         (pipe[QrWriteAt].col),
         .done_i           (done_hit[slot]),
         .ctx_wb_valid_i   (ctx_wb_valid_i),
         .ctx_wb_i         (ctx_wb_i),
@@ -184,7 +183,6 @@ module kc_qr_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
-      pipe_valid_q <= '0;
       credit_q <= CreditW'(QrWbCredits);
       rank_valid_q <= 1'b0;
       rank_ans_valid_q <= 1'b0;
@@ -192,7 +190,6 @@ module kc_qr_seq
       issued_q <= '0;
     end else begin
       issue_valid_q <= issue_ok;
-      pipe_valid_q <= {pipe_valid_q[PipeDepth-1:1], issue_valid_q};
       credit_q <= credit_q + CreditW'(wb_credit_i) - CreditW'(issue_ok && wb_op(
           slot_issue[grant_slot].op
       ));
@@ -205,10 +202,6 @@ module kc_qr_seq
 
   always_ff @(posedge clk_i) begin
     issue_q <= slot_issue[grant_slot];
-    pipe_op_q <= {pipe_op_q[PipeDepth-1:1], issue_q.op};
-    pipe_slot_q <= {pipe_slot_q[PipeDepth-1:1], issue_q.slot};
-    pipe_ctx_q <= {pipe_ctx_q[PipeDepth-1:1], issue_q.ctx};
-    pipe_col_q <= {pipe_col_q[PipeDepth-1:1], issue_q.col};
     rank_q <= slot_rank_req[slot_index(rank_sel)];
     rank_ans_slot_q <= rank_q.slot;
     end_q <= slot_end[slot_index(end_sel)];
@@ -217,6 +210,19 @@ module kc_qr_seq
 
   assign issue_valid_o = issue_valid_q;
   assign issue_o = issue_q;
+
+  // shared issue pipe of the datapath units
+  kc_qr_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid_q),
+      .issue_i      (issue_q),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
+  assign pipe_valid_o = pipe_valid;
+  assign pipe_o = pipe;
   assign rank_req_valid_o = rank_valid_q;
   assign rank_req_o = rank_q;
   assign job_end_valid_o = end_valid_q;
@@ -246,25 +252,24 @@ module kc_qr_seq
   `KC_ASSERT(seq_ctx_wb_align_a, ctx_wb_valid_i == wb_stage)
   `KC_ASSERT(
       seq_ctx_wb_slot_a,
-      ctx_wb_valid_i |-> (ctx_wb_i.slot == pipe_slot_q[QrWriteAt]) && ((pipe_op_q[QrWriteAt] == QrZeroRow) || (ctx_wb_i.ctx == pipe_ctx_q[QrWriteAt])))
+      ctx_wb_valid_i |-> (ctx_wb_i.slot == pipe[QrWriteAt].slot) && ((pipe[QrWriteAt].op == QrZeroRow) || (ctx_wb_i.ctx == pipe[QrWriteAt].ctx)))
   `KC_ASSERT(seq_exp_align_a,
-             exp_valid_i == (pipe_valid_q[QrWriteAt] && (pipe_op_q[QrWriteAt] == QrExp)))
-  `KC_ASSERT(seq_exp_slot_a, exp_valid_i |-> exp_i.slot == pipe_slot_q[QrWriteAt])
-  `KC_ASSERT(seq_beat_align_a, beat_valid_i == (pipe_valid_q[QrBeatAt] && wb_op(pipe_op_q[QrBeatAt]
-             )))
-  `KC_ASSERT(seq_beat_slot_a, beat_valid_i |-> beat_i.slot == pipe_slot_q[QrBeatAt])
+             exp_valid_i == (pipe_valid[QrWriteAt] && (pipe[QrWriteAt].op == QrExp)))
+  `KC_ASSERT(seq_exp_slot_a, exp_valid_i |-> exp_i.slot == pipe[QrWriteAt].slot)
+  `KC_ASSERT(seq_beat_align_a, beat_valid_i == (pipe_valid[QrBeatAt] && wb_op(pipe[QrBeatAt].op)))
+  `KC_ASSERT(seq_beat_slot_a, beat_valid_i |-> beat_i.slot == pipe[QrBeatAt].slot)
   `KC_ASSERT(
       seq_beat_index_a,
-      beat_valid_i |-> beat_i.index == ((pipe_op_q[QrBeatAt] == QrWbX) ? QrColsW'(QrMaxCols) : QrColsW'(pipe_col_q[QrBeatAt])))
+      beat_valid_i |-> beat_i.index == ((pipe[QrBeatAt].op == QrWbX) ? QrColsW'(QrMaxCols) : QrColsW'(pipe[QrBeatAt].col)))
   `KC_ASSERT(seq_back_done_bound_a, back_done_valid_i |-> bound[back_done_i.slot])
 
   // ports that serve one slot per cycle
   `KC_ASSERT(seq_rank_bound_a, rank_req_valid_o |-> bound[rank_req_o.slot])
 
   // a released slot has nothing in flight
-  for (genvar stage = 1; stage <= PipeDepth; stage++) begin : g_release_check
+  for (genvar stage = 1; stage <= DoneStage; stage++) begin : g_release_check
     `KC_ASSERT(seq_release_quiet_a,
-               job_end_valid_o && pipe_valid_q[stage] |-> pipe_slot_q[stage] != job_end_o.slot)
+               job_end_valid_o && pipe_valid[stage] |-> pipe[stage].slot != job_end_o.slot)
   end
   `KC_ASSERT(seq_release_issue_a,
              job_end_valid_o && issue_valid_o |-> issue_o.slot != job_end_o.slot)

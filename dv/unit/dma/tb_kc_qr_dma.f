@@ -1,5 +1,6 @@
 ../../../rtl/kc_pkg.sv
 ../../../rtl/kc_qr_pkg.sv
+../../../rtl/kc_qr_pipe.sv
 ../../../rtl/kc_fifo.sv
 ../../../rtl/kc_ram_sp.sv
 ../../../rtl/kc_qr_dma_rd.sv

@@ -171,6 +171,18 @@ module tb_kc_qr_dma;
   logic rvalid;
   logic rready;
 
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
+
+  kc_qr_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid),
+      .issue_i      (issue),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
   kc_qr_dma dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -190,8 +202,8 @@ module tb_kc_qr_dma;
       .rd_err_slot_o       (rd_err_slot),
       .rd_done_valid_o     (rd_done_valid),
       .rd_done_o           (rd_done),
-      .issue_valid_i       (issue_valid),
-      .issue_i             (issue),
+      .pipe_valid_i        (pipe_valid),
+      .pipe_i              (pipe),
       .land_data_o         (land_data),
       .beat_valid_i        (beat_valid),
       .beat_i              (beat),

@@ -78,11 +78,23 @@ module tb_kc_qr_gen;
 
   always #5 clk_i = ~clk_i;
 
-  kc_qr_gen dut (
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
+
+  kc_qr_pipe u_pipe (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .issue_valid_i(issue_valid),
       .issue_i      (issue),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
+  kc_qr_gen dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pipe_valid_i (pipe_valid),
+      .pipe_i       (pipe),
       .diag_i       (diag),
       .ctx_elem_i   (ctx_elem),
       .res_sum_i    (res_sum),

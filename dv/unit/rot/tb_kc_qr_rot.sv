@@ -52,11 +52,25 @@ module tb_kc_qr_rot;
 
   always #5 clk_i = ~clk_i;
 
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
+
+  kc_qr_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid),
+      .issue_i      (issue),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
   kc_qr_rot dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .issue_valid_i  (issue_valid),
       .issue_i        (issue),
+      .pipe_valid_i   (pipe_valid),
+      .pipe_i         (pipe),
       .ctx_elem_o     (ctx_elem),
       .land_data_i    (land_data),
       .gen_valid_i    (gen_valid),

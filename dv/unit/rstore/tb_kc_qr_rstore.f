@@ -1,5 +1,6 @@
 ../../../rtl/kc_pkg.sv
 ../../../rtl/kc_qr_pkg.sv
+../../../rtl/kc_qr_pipe.sv
 ../../../rtl/kc_ram_1r1w.sv
 ../../../rtl/kc_qr_rstore.sv
 fakeregfile_128x64.sv

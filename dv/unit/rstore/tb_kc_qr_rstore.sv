@@ -79,6 +79,18 @@ module tb_kc_qr_rstore;
 
   always #5 clk_i = ~clk_i;
 
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
+
+  kc_qr_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid),
+      .issue_i      (issue),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
   kc_qr_rstore dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -86,6 +98,8 @@ module tb_kc_qr_rstore;
       .bind_i          (bind_data),
       .issue_valid_i   (issue_valid),
       .issue_i         (issue),
+      .pipe_valid_i    (pipe_valid),
+      .pipe_i          (pipe),
       .diag_o          (diag),
       .res_sum_o       (res_sum),
       .rrow_o          (rrow),
