@@ -189,10 +189,40 @@ module kc_qr_dma_land
   `KC_ASSERT(write_entry_free_a, port_write |-> !held_q[QrLandAddrW'(write_place)])
   `KC_ASSERT(read_entry_held_a, port_read |-> held_q[QrLandAddrW'(read_place)])
 
+  // entries written into the ram and not yet read by their move
+  logic [QrLandDepth-1:0] landed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= '0;
+    end else begin
+      if (port_write) landed_q[QrLandAddrW'(write_place)] <= 1'b1;
+      if (port_read) landed_q[QrLandAddrW'(read_place)] <= 1'b0;
+    end
+  end
+
+  // A move is reserved from its issue to its read at I+20, and its row lands before the issue,
+  // so the flag is checked at every stage of the reservation.
+  logic [QrLandReadAt:1] reserved, reserved_landed;
+
+  always_comb begin
+    for (int stage = 1; stage <= QrLandReadAt; stage++) begin
+      reserved[stage] = pipe_valid_i[stage] && reads_land(pipe_i[stage].op);
+      reserved_landed[stage] = landed_q[QrLandAddrW'({pipe_i[stage].slot, pipe_i[stage].entry})];
+    end
+  end
+
+  `KC_ASSERT(move_reads_landed_a, (reserved & ~reserved_landed) == '0)
+
+  // beats that meet a move read, or wait in the skid behind one
+  logic move_meets_beat;
+  assign move_meets_beat = port_read && (row_valid_i || skid_valid_q);
+
   `KC_COVER(skid_loaded_c, skid_load)
   `KC_COVER(skid_waits_c, skid_valid_q && port_read)
-  `KC_COVER(moves_back_to_back_c, port_read && pipe_valid_i[QrLandReadAt-1] && reads_land(
-            pipe_i[QrLandReadAt-1].op))
+  `KC_COVER(moves_back_to_back_c, port_read && reserved[QrLandReadAt-1])
+  `KC_COVER(skid_four_moves_c,
+            move_meets_beat ##1 move_meets_beat ##1 move_meets_beat ##1 move_meets_beat)
 `endif
 
 endmodule

@@ -1152,6 +1152,8 @@ module tb_kc_qr_dma;
 
   // corner cases reached, read through the hierarchy
   int skid_loads = 0;
+  int beat_moves_run = 0;
+  int skid_four_moves = 0;
   int bursts_dropped = 0;
   int contexts_full = 0;
   int buffer_full = 0;
@@ -1161,6 +1163,8 @@ module tb_kc_qr_dma;
   always @(posedge clk_i) begin
     if (rst_ni) begin
       skid_loads += dut.u_land.skid_load;
+      beat_moves_run = dut.u_land.move_meets_beat ? beat_moves_run + 1 : 0;
+      skid_four_moves += beat_moves_run >= 4;
       bursts_dropped += dut.u_rd.burst_drop;
       contexts_full += &dut.u_rd.ctx_busy_q[NumRdCtx-2:0];
       buffer_full += dut.u_wr.buf_count == QrWbCredits;
@@ -1265,6 +1269,7 @@ module tb_kc_qr_dma;
     $display("interleaved beats %0d, cycles %0d", interleaved, cycle);
     $display("skid loads %0d, bursts dropped %0d, window moves %0d", skid_loads, bursts_dropped,
              window_moves);
+    $display("move reads met by beats four cycles in a row %0d", skid_four_moves);
     $display("cycles with every data context busy %0d", contexts_full);
     $display("cycles with the beat buffer full %0d, with the response queue full %0d", buffer_full,
              queue_full);
@@ -1278,6 +1283,7 @@ module tb_kc_qr_dma;
         aw_ahead == 0 || holds_full == 0) begin
       fail("a corner case was not reached");
     end
+    if (skid_four_moves == 0) fail("no four move reads in a row met read beats");
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin
