@@ -12,8 +12,8 @@ cover: depth 58
 smtbmc bitwuzla
 
 [script]
-prove: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_back_step.sv kc_qr_back.sv kc_qr_back_formal.sv --top kc_qr_back_formal
-cover: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_back_step.sv kc_qr_back.sv kc_qr_back_formal.sv --top kc_qr_back_formal -G Invariants=0
+prove: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_qr_back_step.sv kc_qr_back.sv kc_qr_back_formal.sv --top kc_qr_back_formal
+cover: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_qr_back_step.sv kc_qr_back.sv kc_qr_back_formal.sv --top kc_qr_back_formal -G Invariants=0
 prep -top kc_qr_back_formal
 cutpoint w:dut.u_step.x_out_q w:dut.u_step.x_sat_q
 
@@ -21,6 +21,7 @@ cutpoint w:dut.u_step.x_out_q w:dut.u_step.x_sat_q
 ../../rtl/kc_pkg.sv
 ../../rtl/kc_qr_pkg.sv
 ../../rtl/kc_assert.svh
+../../rtl/kc_qr_pipe.sv
 ../../rtl/kc_qr_back_step.sv
 ../../rtl/kc_qr_back.sv
 kc_qr_back_formal.sv

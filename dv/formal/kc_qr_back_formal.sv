@@ -32,13 +32,28 @@ module kc_qr_back_formal
   kc_qr_back_done_t done;
   kc_qr_beat_t beat;
 
+  // issue pipe, three stages longer than the sequencer's to follow the largest |x|
+  logic [Depth:1] pipe_valid;
+  kc_qr_issue_t [Depth:1] pipe;
+
+  kc_qr_pipe #(
+      .Depth(Depth)
+  ) u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid_i),
+      .issue_i      (issue_i),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
   kc_qr_back dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .bind_valid_i     (bind_valid_i),
       .bind_i           (bind_i),
-      .issue_valid_i    (issue_valid_i),
-      .issue_i          (issue_i),
+      .pipe_valid_i     (pipe_valid[QrPipeDepth:1]),
+      .pipe_i           (pipe[QrPipeDepth:1]),
       .rrow_i           (rrow_i),
       .recip_i          (recip_i),
       .fmt_i            (fmt_i),
@@ -51,27 +66,6 @@ module kc_qr_back_formal
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
-
-  // issued operations, stage k holding the one issued k cycles ago
-  logic [Depth:1] hist_valid_q;
-  kc_qr_op_e [Depth:1] hist_op_q;
-  logic [Depth:1][SlotW-1:0] hist_slot_q;
-  logic [Depth:1][QrColW-1:0] hist_col_q;
-  logic [Depth:1][QrColsW-1:0] hist_cols_q;
-  logic [Depth:1] hist_last_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hist_valid_q <= '0;
-    else hist_valid_q <= {hist_valid_q[Depth-1:1], issue_valid_i};
-  end
-
-  always_ff @(posedge clk_i) begin
-    hist_op_q   <= {hist_op_q[Depth-1:1], issue_i.op};
-    hist_slot_q <= {hist_slot_q[Depth-1:1], issue_i.slot};
-    hist_col_q  <= {hist_col_q[Depth-1:1], issue_i.col};
-    hist_cols_q <= {hist_cols_q[Depth-1:1], issue_i.cols};
-    hist_last_q <= {hist_last_q[Depth-1:1], issue_i.last};
-  end
 
   logic [SlotW-1:0] watch_slot_q;
   always_ff @(posedge clk_i) watch_slot_q <= watch_slot_i;
@@ -88,11 +82,11 @@ module kc_qr_back_formal
     back_flight = '0;
     back_recent = '0;
     for (int k = 1; k <= Depth; k++) begin
-      if (hist_valid_q[k]) begin
-        slot_flight[hist_slot_q[k]] = 1'b1;
-        if (hist_op_q[k] == QrBack) begin
-          if (k <= QrBackWriteAt) back_flight[hist_slot_q[k]] = 1'b1;
-          if (k <= QrBackWriteAt + 1) back_recent[hist_slot_q[k]] = 1'b1;
+      if (pipe_valid[k]) begin
+        slot_flight[pipe[k].slot] = 1'b1;
+        if (pipe[k].op == QrBack) begin
+          if (k <= QrBackWriteAt) back_flight[pipe[k].slot] = 1'b1;
+          if (k <= QrBackWriteAt + 1) back_recent[pipe[k].slot] = 1'b1;
         end
       end
     end
@@ -129,7 +123,7 @@ module kc_qr_back_formal
 
   assign watch_done = done_valid && done.slot == watch_slot_i;
   assign watch_bind = bind_valid_i && bind_i.slot == watch_slot_i;
-  assign watch_beat = beat_valid && hist_slot_q[QrBeatAt] == watch_slot_i;
+  assign watch_beat = beat_valid && pipe[QrBeatAt].slot == watch_slot_i;
   assign done_mag = dut.step_out_x[QrXW-1] ? mag_t'(-dut.step_out_x) : mag_t'(dut.step_out_x);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,10 +182,10 @@ module kc_qr_back_formal
   logic [QrColsW-1:0] step_cols;
   logic step_x_ok;
 
-  assign step_in = dut.u_step.in_valid_i;
-  assign step_slot = dut.u_step.in_slot_i;
-  assign step_col = dut.u_step.in_col_i;
-  assign step_cols = dut.u_step.in_cols_i;
+  assign step_in = dut.u_step.in_valid;
+  assign step_slot = pipe[QrRowReadAt+1].slot;
+  assign step_col = dut.u_step.in_col;
+  assign step_cols = dut.u_step.in_cols;
 
   always_comb begin
     step_x_ok = 1'b1;
@@ -205,26 +199,26 @@ module kc_qr_back_formal
   // every step is done once, at I+30, for its own slot and row
   back_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid == (hist_valid_q[QrBackWriteAt] && hist_op_q[QrBackWriteAt] == QrBack));
+      done_valid == (pipe_valid[QrBackWriteAt] && pipe[QrBackWriteAt].op == QrBack));
   back_done_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !done_valid || (done.slot == hist_slot_q[QrBackWriteAt] && done.col == hist_col_q[QrBackWriteAt]));
+      !done_valid || (done.slot == pipe[QrBackWriteAt].slot && done.col == pipe[QrBackWriteAt].col));
   // a step starts at I+19 and reads the x written by the earlier steps of its job
   back_step_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_in == (hist_valid_q[QrRowReadAt+1] && hist_op_q[QrRowReadAt+1] == QrBack));
+      step_in == (pipe_valid[QrRowReadAt+1] && pipe[QrRowReadAt+1].op == QrBack));
   back_step_x_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(step_in && step_slot == watch_slot_i) || step_x_ok);
   // the x beat at I+21 of every QrWbX
   back_beat_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_valid == (hist_valid_q[QrBeatAt] && hist_op_q[QrBeatAt] == QrWbX));
+      beat_valid == (pipe_valid[QrBeatAt] && pipe[QrBeatAt].op == QrWbX));
   back_beat_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !beat_valid || (beat.slot == hist_slot_q[QrBeatAt] && beat.last == hist_last_q[QrBeatAt] &&
+      !beat_valid || (beat.slot == pipe[QrBeatAt].slot && beat.last == pipe[QrBeatAt].last &&
       beat.index == QrColsW'(QrMaxCols) &&
-      beat.strb == StrbW'((64'(1) << (2 * hist_cols_q[QrBeatAt])) - 64'(1))));
+      beat.strb == StrbW'((64'(1) << (2 * pipe[QrBeatAt].cols)) - 64'(1))));
   back_beat_shift_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(watch_beat && bound_q) || beat.x_shift == QrXExpW'(shift_ref));
@@ -262,46 +256,29 @@ module kc_qr_back_formal
 
     always_comb begin
       pipe_ok = 1'b1;
-      for (int k = 1; k < QrBeatAt; k++) begin
-        if (dut.stage_valid_q[k] != hist_valid_q[k]) pipe_ok = 1'b0;
-        if (hist_valid_q[k] && (dut.stage_q[k].op != hist_op_q[k] ||
-            dut.stage_q[k].slot != hist_slot_q[k] || dut.stage_q[k].col != hist_col_q[k] ||
-            dut.stage_q[k].cols != hist_cols_q[k] || dut.stage_q[k].last != hist_last_q[k])) begin
-          pipe_ok = 1'b0;
-        end
-      end
-      for (int k = 1; k < QrBackWriteAt - QrRowReadAt; k++) begin
-        logic at;
-        at = hist_valid_q[QrRowReadAt+1+k] && hist_op_q[QrRowReadAt+1+k] == QrBack;
-        if (dut.u_step.valid_q[k] != at) pipe_ok = 1'b0;
-        if (at && (dut.u_step.slot_q[k] != hist_slot_q[QrRowReadAt+1+k] ||
-            dut.u_step.col_q[k] != hist_col_q[QrRowReadAt+1+k])) begin
-          pipe_ok = 1'b0;
-        end
-      end
-      if (dut.mag_valid_q != (hist_valid_q[QrBackWriteAt+1] && hist_op_q[QrBackWriteAt+1] == QrBack) ||
-          dut.top_valid_q != (hist_valid_q[QrBackWriteAt+2] && hist_op_q[QrBackWriteAt+2] == QrBack) ||
-          dut.base_valid_q != (hist_valid_q[QrBackWriteAt+3] && hist_op_q[QrBackWriteAt+3] == QrBack)) begin
+      if (dut.mag_valid_q != (pipe_valid[QrBackWriteAt+1] && pipe[QrBackWriteAt+1].op == QrBack) ||
+          dut.top_valid_q != (pipe_valid[QrBackWriteAt+2] && pipe[QrBackWriteAt+2].op == QrBack) ||
+          dut.base_valid_q != (pipe_valid[QrBackWriteAt+3] && pipe[QrBackWriteAt+3].op == QrBack)) begin
         pipe_ok = 1'b0;
       end
-      if ((dut.mag_valid_q && dut.mag_slot_q != hist_slot_q[QrBackWriteAt+1]) ||
-          (dut.top_valid_q && dut.top_slot_q != hist_slot_q[QrBackWriteAt+2]) ||
-          (dut.base_valid_q && dut.base_slot_q != hist_slot_q[QrBackWriteAt+3])) begin
+      if ((dut.mag_valid_q && dut.mag_slot_q != pipe[QrBackWriteAt+1].slot) ||
+          (dut.top_valid_q && dut.top_slot_q != pipe[QrBackWriteAt+2].slot) ||
+          (dut.base_valid_q && dut.base_slot_q != pipe[QrBackWriteAt+3].slot)) begin
         pipe_ok = 1'b0;
       end
 
       // the history keeps the sequencer's rules
       for (int k = 1; k <= Depth; k++) begin
-        if (hist_valid_q[k]) begin
-          if (hist_op_q[k] > QrWbX || hist_cols_q[k] == '0 || hist_cols_q[k] > QrColsW'(QrMaxCols) ||
-              QrColsW'(hist_col_q[k]) >= hist_cols_q[k]) begin
+        if (pipe_valid[k]) begin
+          if (pipe[k].op > QrWbX || pipe[k].cols == '0 || pipe[k].cols > QrColsW'(QrMaxCols) ||
+              QrColsW'(pipe[k].col) >= pipe[k].cols) begin
             pipe_ok = 1'b0;
           end
-          if (hist_slot_q[k] == watch_slot_i && (!bound_q || hist_cols_q[k] != cols_q)) pipe_ok = 1'b0;
+          if (pipe[k].slot == watch_slot_i && (!bound_q || pipe[k].cols != cols_q)) pipe_ok = 1'b0;
           for (int l = k + 1; l <= Depth; l++) begin
-            if (hist_valid_q[l] && hist_slot_q[l] == hist_slot_q[k] && hist_op_q[l] == QrBack) begin
-              if (hist_op_q[k] == QrBack && l - k <= QrBackWriteAt) pipe_ok = 1'b0;
-              if (hist_op_q[k] == QrWbX && l - k <= QrBackWriteAt + 1) pipe_ok = 1'b0;
+            if (pipe_valid[l] && pipe[l].slot == pipe[k].slot && pipe[l].op == QrBack) begin
+              if (pipe[k].op == QrBack && l - k <= QrBackWriteAt) pipe_ok = 1'b0;
+              if (pipe[k].op == QrWbX && l - k <= QrBackWriteAt + 1) pipe_ok = 1'b0;
             end
           end
         end
@@ -318,7 +295,7 @@ module kc_qr_back_formal
         logic settling;
         settling = 1'b0;
         for (int k = QrBackWriteAt + 1; k <= Depth; k++) begin
-          if (hist_valid_q[k] && hist_op_q[k] == QrBack && hist_slot_q[k] == watch_slot_i) begin
+          if (pipe_valid[k] && pipe[k].op == QrBack && pipe[k].slot == watch_slot_i) begin
             settling = 1'b1;
           end
         end
@@ -338,8 +315,8 @@ module kc_qr_back_formal
       if (solved_q != ((QrMaxCols'(1) << cols_q) - (QrMaxCols'(1) << (left_q + QrColsW'(back_flight[watch_slot_i]))))) store_ok = 1'b0;
       if (back_flight[watch_slot_i] && left_q == cols_q) store_ok = 1'b0;
       for (int k = 1; k <= QrBackWriteAt; k++) begin
-        if (hist_valid_q[k] && hist_op_q[k] == QrBack && hist_slot_q[k] == watch_slot_i &&
-            QrColsW'(hist_col_q[k]) != left_q) begin
+        if (pipe_valid[k] && pipe[k].op == QrBack && pipe[k].slot == watch_slot_i &&
+            QrColsW'(pipe[k].col) != left_q) begin
           store_ok = 1'b0;
         end
       end

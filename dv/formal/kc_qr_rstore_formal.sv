@@ -45,6 +45,19 @@ module kc_qr_rstore_formal
   kc_qr_rrow_wr_t rrow_wr;
   kc_qr_res_add_t res_add;
 
+  // issue pipe, of which the checks read the first Depth stages
+  logic [QrPipeDepth:1] pipe_valid;
+  kc_qr_issue_t [QrPipeDepth:1] pipe;
+
+  kc_qr_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid_i),
+      .issue_i      (issue_i),
+      .pipe_valid_o (pipe_valid),
+      .pipe_o       (pipe)
+  );
+
   kc_qr_rstore dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -52,6 +65,8 @@ module kc_qr_rstore_formal
       .bind_i          (bind_i),
       .issue_valid_i   (issue_valid_i),
       .issue_i         (issue_i),
+      .pipe_valid_i    (pipe_valid),
+      .pipe_i          (pipe),
       .diag_o          (diag),
       .res_sum_o       (res_sum),
       .rrow_o          (rrow),
@@ -74,42 +89,21 @@ module kc_qr_rstore_formal
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
 
-  // issued operations, stage k holding the one issued k cycles ago
-  logic [Depth:1] hist_valid_q;
-  kc_qr_op_e [Depth:1] hist_op_q;
-  logic [Depth:1][SlotW-1:0] hist_slot_q;
-  logic [Depth:1][QrColW-1:0] hist_col_q;
-  logic [Depth:1][QrColsW-1:0] hist_cols_q;
-  logic [Depth:1] hist_empty_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hist_valid_q <= '0;
-    else hist_valid_q <= {hist_valid_q[Depth-1:1], issue_valid_i};
-  end
-
-  always_ff @(posedge clk_i) begin
-    hist_op_q    <= {hist_op_q[Depth-1:1], issue_i.op};
-    hist_slot_q  <= {hist_slot_q[Depth-1:1], issue_i.slot};
-    hist_col_q   <= {hist_col_q[Depth-1:1], issue_i.col};
-    hist_cols_q  <= {hist_cols_q[Depth-1:1], issue_i.cols};
-    hist_empty_q <= {hist_empty_q[Depth-1:1], issue_i.empty};
-  end
-
   function automatic logic writes_row(input kc_qr_op_e op);
     writes_row = (op == QrLoad) || (op == QrRotate);
   endfunction
 
   // rotation array and generator at their fixed offsets
-  assign rrow_wr_valid = hist_valid_q[QrWriteAt] && writes_row(hist_op_q[QrWriteAt]);
-  assign rrow_wr.slot = hist_slot_q[QrWriteAt];
-  assign rrow_wr.row = hist_col_q[QrWriteAt];
+  assign rrow_wr_valid = pipe_valid[QrWriteAt] && writes_row(pipe[QrWriteAt].op);
+  assign rrow_wr.slot = pipe[QrWriteAt].slot;
+  assign rrow_wr.row = pipe[QrWriteAt].col;
   assign rrow_wr.data = wr_data_i;
-  assign res_add_valid = hist_valid_q[QrResAddAt] && ((hist_op_q[QrResAddAt] == QrZeroRow) ||
-      (hist_op_q[QrResAddAt] == QrRotate && res_on_rotate_i));
-  assign res_add.slot = hist_slot_q[QrResAddAt];
+  assign res_add_valid = pipe_valid[QrResAddAt] && ((pipe[QrResAddAt].op == QrZeroRow) ||
+      (pipe[QrResAddAt].op == QrRotate && res_on_rotate_i));
+  assign res_add.slot = pipe[QrResAddAt].slot;
   assign res_add.value = res_value_i;
-  assign gen_valid = hist_valid_q[QrGenOutAt] && ((hist_op_q[QrGenOutAt] inside {QrRecip, QrRoot}) ||
-      (hist_op_q[QrGenOutAt] == QrRotate && gen_on_rotate_i));
+  assign gen_valid = pipe_valid[QrGenOutAt] && ((pipe[QrGenOutAt].op inside {QrRecip, QrRoot}) ||
+      (pipe[QrGenOutAt].op == QrRotate && gen_on_rotate_i));
 
   // watched slot and row, fixed for the run
   logic [SlotW-1:0] watch_slot_q;
@@ -133,11 +127,11 @@ module kc_qr_rstore_formal
     exp_flight = '0;
     row_taken = 1'b0;
     for (int k = 1; k <= Depth; k++) begin
-      if (hist_valid_q[k]) begin
-        slot_flight[hist_slot_q[k]] = 1'b1;
-        if (k < QrWriteAt && hist_op_q[k] == QrExp) exp_flight[hist_slot_q[k]] = 1'b1;
-        if (k <= QrWriteAt && writes_row(hist_op_q[k]) && hist_slot_q[k] == issue_i.slot &&
-            hist_col_q[k] == issue_i.col) begin
+      if (pipe_valid[k]) begin
+        slot_flight[pipe[k].slot] = 1'b1;
+        if (k < QrWriteAt && pipe[k].op == QrExp) exp_flight[pipe[k].slot] = 1'b1;
+        if (k <= QrWriteAt && writes_row(pipe[k].op) && pipe[k].slot == issue_i.slot &&
+            pipe[k].col == issue_i.col) begin
           row_taken = 1'b1;
         end
       end
@@ -187,11 +181,11 @@ module kc_qr_rstore_formal
   logic [QrResW:0] res_wide;
 
   assign watch_wr = rrow_wr_valid && rrow_wr.slot == watch_slot_i;
-  assign watch_gen = gen_valid && hist_slot_q[QrGenOutAt] == watch_slot_i;
+  assign watch_gen = gen_valid && pipe[QrGenOutAt].slot == watch_slot_i;
   assign watch_res = res_add_valid && res_add.slot == watch_slot_i;
   assign watch_bind = bind_valid_i && bind_i.slot == watch_slot_i;
-  assign watch_exp = hist_valid_q[QrWriteAt] && hist_op_q[QrWriteAt] == QrExp &&
-      hist_slot_q[QrWriteAt] == watch_slot_i;
+  assign watch_exp = pipe_valid[QrWriteAt] && pipe[QrWriteAt].op == QrExp &&
+      pipe[QrWriteAt].slot == watch_slot_i;
   assign res_wide = {1'b0, res_ref_q} + {1'b0, res_value_i};
 
   always_comb begin
@@ -257,11 +251,11 @@ module kc_qr_rstore_formal
         ever_q[rrow_wr.row] <= 1'b1;
         job_q[rrow_wr.row]  <= 1'b1;
       end
-      if (watch_gen && hist_op_q[QrGenOutAt] == QrRecip) begin
-        recip_ever_q[hist_col_q[QrGenOutAt]] <= 1'b1;
-        recip_job_q[hist_col_q[QrGenOutAt]]  <= 1'b1;
+      if (watch_gen && pipe[QrGenOutAt].op == QrRecip) begin
+        recip_ever_q[pipe[QrGenOutAt].col] <= 1'b1;
+        recip_job_q[pipe[QrGenOutAt].col]  <= 1'b1;
       end
-      if (watch_gen && hist_op_q[QrGenOutAt] == QrRoot) root_job_q <= 1'b1;
+      if (watch_gen && pipe[QrGenOutAt].op == QrRoot) root_job_q <= 1'b1;
       if (watch_exp) fmt_known_q <= 1'b1;
     end
   end
@@ -275,11 +269,11 @@ module kc_qr_rstore_formal
       z_ref_q[rrow_wr.row] <= magnitude(wr_data_i[QrBElem]);
       if (rrow_wr.row == watch_row_i) row_ref_q <= wr_data_i;
     end
-    if (watch_gen && hist_op_q[QrGenOutAt] == QrRecip) begin
-      y_ref_q[hist_col_q[QrGenOutAt]] <= gen_i.y;
-      half_ref_q[hist_col_q[QrGenOutAt]] <= gen_i.half_exp;
+    if (watch_gen && pipe[QrGenOutAt].op == QrRecip) begin
+      y_ref_q[pipe[QrGenOutAt].col] <= gen_i.y;
+      half_ref_q[pipe[QrGenOutAt].col] <= gen_i.half_exp;
     end
-    if (watch_gen && hist_op_q[QrGenOutAt] == QrRoot) begin
+    if (watch_gen && pipe[QrGenOutAt].op == QrRoot) begin
       root_ref_q <= gen_i.root;
       root_sat_ref_q <= gen_i.sat;
     end
@@ -301,8 +295,8 @@ module kc_qr_rstore_formal
   logic [QrColW-1:0] read_col;
 
   assign watch_issue = issue_valid_i && issue_i.slot == watch_slot_i;
-  assign watch_read = hist_valid_q[QrRowReadAt] && hist_slot_q[QrRowReadAt] == watch_slot_i;
-  assign read_col = hist_col_q[QrRowReadAt];
+  assign watch_read = pipe_valid[QrRowReadAt] && pipe[QrRowReadAt].slot == watch_slot_i;
+  assign read_col = pipe[QrRowReadAt].col;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,7 +310,7 @@ module kc_qr_rstore_formal
       diag_check_q  <= watch_issue && ever_q[issue_i.col];
       res_check_q   <= watch_issue && bound_q;
       row_check_q   <= watch_read && read_col == watch_row_i && ever_q[read_col] &&
-          (hist_op_q[QrRowReadAt] inside {QrRotate, QrBack, QrWbRow});
+          (pipe[QrRowReadAt].op inside {QrRotate, QrBack, QrWbRow});
       recip_check_q <= watch_read && recip_ever_q[read_col];
       fmt_check_q   <= watch_read && fmt_known_q;
       rank_check_q  <= rank_req_valid_i && rank_req_i.slot == watch_slot_i;
@@ -358,15 +352,15 @@ module kc_qr_rstore_formal
     // the exponent result comes at I+22 of every QrExp
     rstore_exp_valid_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        exp_valid == (hist_valid_q[QrWriteAt] && hist_op_q[QrWriteAt] == QrExp));
+        exp_valid == (pipe_valid[QrWriteAt] && pipe[QrWriteAt].op == QrExp));
     rstore_exp_slot_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !exp_valid || exp_result.slot == hist_slot_q[QrWriteAt]);
+        !exp_valid || exp_result.slot == pipe[QrWriteAt].slot);
     // the choice reads, at I+15, only the rows the job wrote below n
     rstore_exp_read_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(hist_valid_q[ExpReadAt+1] && hist_op_q[ExpReadAt+1] == QrExp &&
-          hist_slot_q[ExpReadAt+1] == watch_slot_i) || exp_read_ok);
+        !(pipe_valid[ExpReadAt+1] && pipe[ExpReadAt+1].op == QrExp &&
+          pipe[ExpReadAt+1].slot == watch_slot_i) || exp_read_ok);
     // the slot format read at I+18 is the slot's last exponent result
     rstore_fmt_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !fmt_check_q || (fmt == fmt_expect_q));
@@ -376,8 +370,8 @@ module kc_qr_rstore_formal
   cover property (@(posedge clk_i) disable iff (!rst_ni) row_check_q && res_check_q && rrow != '0);
   rstore_exp_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      hist_valid_q[ExpReadAt+1] && hist_op_q[ExpReadAt+1] == QrExp &&
-      hist_slot_q[ExpReadAt+1] == watch_slot_i && value_ref[0] != '0 && cols_q > 1);
+      pipe_valid[ExpReadAt+1] && pipe[ExpReadAt+1].op == QrExp &&
+      pipe[ExpReadAt+1].slot == watch_slot_i && value_ref[0] != '0 && cols_q > 1);
 
   // relations that make the proof inductive
   if (Invariants) begin : g_inv
@@ -389,44 +383,36 @@ module kc_qr_rstore_formal
 
     always_comb begin
       pipe_ok = 1'b1;
-      for (int k = 1; k < Depth; k++) begin
-        if (dut.stage_valid_q[k] != hist_valid_q[k]) pipe_ok = 1'b0;
-        if (hist_valid_q[k] && (dut.stage_q[k].op != hist_op_q[k] ||
-            dut.stage_q[k].slot != hist_slot_q[k] || dut.stage_q[k].col != hist_col_q[k] ||
-            dut.stage_q[k].cols != hist_cols_q[k] || dut.stage_q[k].empty != hist_empty_q[k])) begin
-          pipe_ok = 1'b0;
-        end
-      end
-      if (dut.max_valid_q != (hist_valid_q[QrWriteAt+1] && writes_row(hist_op_q[QrWriteAt+1]))) begin
+      if (dut.max_valid_q != (pipe_valid[QrWriteAt+1] && writes_row(pipe[QrWriteAt+1].op))) begin
         pipe_ok = 1'b0;
       end
-      if (dut.max_valid_q && (dut.max_slot_q != hist_slot_q[QrWriteAt+1] ||
-          dut.max_row_q != hist_col_q[QrWriteAt+1])) begin
+      if (dut.max_valid_q && (dut.max_slot_q != pipe[QrWriteAt+1].slot ||
+          dut.max_row_q != pipe[QrWriteAt+1].col)) begin
         pipe_ok = 1'b0;
       end
-      if (dut.group_valid_q != (hist_valid_q[QrWriteAt+2] && writes_row(hist_op_q[QrWriteAt+2]))) begin
+      if (dut.group_valid_q != (pipe_valid[QrWriteAt+2] && writes_row(pipe[QrWriteAt+2].op))) begin
         pipe_ok = 1'b0;
       end
-      if (dut.group_valid_q && (dut.group_slot_q != hist_slot_q[QrWriteAt+2] ||
-          dut.group_row_q != hist_col_q[QrWriteAt+2])) begin
+      if (dut.group_valid_q && (dut.group_slot_q != pipe[QrWriteAt+2].slot ||
+          dut.group_row_q != pipe[QrWriteAt+2].col)) begin
         pipe_ok = 1'b0;
       end
 
       // the history keeps the sequencer's rules
       for (int k = 1; k <= Depth; k++) begin
-        if (hist_valid_q[k]) begin
-          if (hist_op_q[k] > QrWbX || hist_cols_q[k] == '0 || hist_cols_q[k] > QrColsW'(QrMaxCols) ||
-              QrColsW'(hist_col_q[k]) >= hist_cols_q[k]) begin
+        if (pipe_valid[k]) begin
+          if (pipe[k].op > QrWbX || pipe[k].cols == '0 || pipe[k].cols > QrColsW'(QrMaxCols) ||
+              QrColsW'(pipe[k].col) >= pipe[k].cols) begin
             pipe_ok = 1'b0;
           end
-          if (hist_slot_q[k] == watch_slot_i && (!bound_q || hist_cols_q[k] != cols_q)) pipe_ok = 1'b0;
-          if (hist_slot_q[k] == watch_slot_i && hist_op_q[k] == QrExp && !root_job_q) pipe_ok = 1'b0;
+          if (pipe[k].slot == watch_slot_i && (!bound_q || pipe[k].cols != cols_q)) pipe_ok = 1'b0;
+          if (pipe[k].slot == watch_slot_i && pipe[k].op == QrExp && !root_job_q) pipe_ok = 1'b0;
           for (int l = k + 1; l <= Depth; l++) begin
-            if (hist_valid_q[l] && hist_slot_q[l] == hist_slot_q[k]) begin
-              if (hist_op_q[l] == QrExp && l - k < QrWriteAt) pipe_ok = 1'b0;
-              if (hist_op_q[k] == QrExp) pipe_ok = 1'b0;
-              if (writes_row(hist_op_q[l]) && l - k <= QrWriteAt && hist_col_q[l] == hist_col_q[k] &&
-                  (hist_op_q[k] inside {QrLoad, QrRotate, QrBack, QrWbRow})) begin
+            if (pipe_valid[l] && pipe[l].slot == pipe[k].slot) begin
+              if (pipe[l].op == QrExp && l - k < QrWriteAt) pipe_ok = 1'b0;
+              if (pipe[k].op == QrExp) pipe_ok = 1'b0;
+              if (writes_row(pipe[l].op) && l - k <= QrWriteAt && pipe[l].col == pipe[k].col &&
+                  (pipe[k].op inside {QrLoad, QrRotate, QrBack, QrWbRow})) begin
                 pipe_ok = 1'b0;
               end
             end
