@@ -66,7 +66,8 @@ Units
    * - Sequencer
      - ``kc_qr_seq``
      - two row contexts per slot, R-row busy and empty flags, zero skip,
-       phases of a problem, issue arbitration through ``kc_seq_arb``
+       phases of a problem, issue arbitration through ``kc_seq_arb``, the
+       shared issue pipe ``kc_qr_pipe``
    * - Rotation generator
      - ``kc_qr_gen``
      - ``d = p^2 + q^2``, ``kc_rsqrt`` (shared, unchanged), one Newton step on
@@ -87,7 +88,11 @@ Units
 Units talk through valid signals with packed-struct payloads from
 ``kc_qr_pkg``. Inside the compute pipeline nothing stalls: every unit acts
 on an issued operation a fixed number of cycles after its issue, so the
-sequencer's scoreboard alone decides what may issue.
+sequencer's scoreboard alone decides what may issue. The issued operation
+travels in one shared pipe (``kc_qr_pipe``, inside the sequencer) of
+``QrPipeDepth`` stages, stage k holding the valid bit and the issue of the
+operation issued k cycles ago. Only the valid bits are reset, and every unit
+decodes the stages it acts on from this pipe.
 
 Job flow
 --------
