@@ -10,8 +10,8 @@ package kc_qr_pkg;
   localparam int unsigned QrNumContexts = 2;
   localparam int unsigned QrLandEntries = 16;
   localparam int unsigned QrLandDepth = NumSlots * QrLandEntries;
-  localparam int unsigned QrNumTags = 32;
-  localparam int unsigned QrMaxTagsPerClient = 24;
+  localparam int unsigned QrNumTags = 64;
+  localparam int unsigned QrMaxTagsPerClient = 48;
   localparam int unsigned QrKeptSlots = 2;
   localparam int unsigned QrWbCredits = 8;
   // open records of one client, each waiting for its write response
