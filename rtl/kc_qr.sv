@@ -216,6 +216,8 @@ module kc_qr
       .rec_req_valid_o(rec_req_valid),
       .rec_req_o      (rec_req),
       .rec_req_ready_i(rec_req_ready),
+      .rec_ack_valid_i(rec_ack_valid),
+      .rec_ack_i      (rec_ack),
       .client_busy_o  (client_busy)
   );
 

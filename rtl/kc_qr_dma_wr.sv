@@ -50,7 +50,7 @@ module kc_qr_dma_wr
   localparam int unsigned BeatOffsetW = $clog2(BeatBytes);
   localparam int unsigned LineW = AddrW - BeatOffsetW;
   localparam int unsigned DataOutstanding = 32;
-  localparam int unsigned RecCountW = $clog2(QrNumTags + 1);
+  localparam int unsigned RecCountW = $clog2(QrRecLimit + 1);
   localparam int unsigned BufCountW = $clog2(QrWbCredits + 1);
   localparam int unsigned RespCountW = $clog2(DataOutstanding + 1);
   localparam logic [RangeBytesW-1:0] BeatRange = RangeBytesW'(BeatBytes);
@@ -152,23 +152,14 @@ module kc_qr_dma_wr
   kc_qr_rec_word1_t rec_word1_q;
   logic rec_grant;
   logic rec_stage_free;
-  logic rec_room;
   logic rec_take;
   logic [NumClients-1:0][RecCountW-1:0] rec_count_q;
-  logic [NumClients-1:0] rec_full;
 
-  // A client's record is refused while it has QrNumTags open. Its tag is freed when the record is
-  // taken and a subordinate may hold the response for any time, and nothing else bounds the count.
-  always_comb begin
-    for (int c = 0; c < NumClients; c++) begin
-      rec_full[c] = rec_count_q[c] == RecCountW'(QrNumTags);
-    end
-  end
-
-  // the valid term keeps ready known while the request fields are still unset
-  assign rec_room = !(rec_req_valid_i && rec_full[rec_req_i.client]);
+  // The scheduler offers a record only while its client has fewer than QrRecLimit open, because a
+  // subordinate may hold record responses for any time. The stage never refuses a record for the
+  // count, which would leave the records of every other client waiting behind it.
   assign rec_stage_free = !rec_valid_q || rec_grant;
-  assign rec_req_ready_o = rec_stage_free && rec_room;
+  assign rec_req_ready_o = rec_stage_free;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -467,7 +458,7 @@ module kc_qr_dma_wr
   `KC_ASSERT(beat_buffer_room_a, beat_valid_i |-> buf_ready)
   `KC_ASSERT(resp_queue_room_a, resp_push |-> resp_room)
   `KC_ASSERT(b_data_matches_a, b_data |-> resp_valid)
-  `KC_ASSERT(rec_count_room_a, rec_take |-> rec_count_q[rec_req_i.client] != RecCountW'(QrNumTags))
+  `KC_ASSERT(rec_count_room_a, rec_take |-> rec_count_q[rec_req_i.client] != RecCountW'(QrRecLimit))
   `KC_ASSERT(rec_ack_owed_a, rec_ack_valid_o |-> rec_count_q[rec_ack_o.client] != '0)
   `KC_ASSERT(beat_index_a, beat_valid_i |-> beat_i.index <= QrColsW'(QrMaxCols))
 
@@ -479,7 +470,9 @@ module kc_qr_dma_wr
   `KC_COVER(w_ahead_of_aw_c, w_take && m_axi_awvalid_o && !aw_take)
   `KC_COVER(aw_and_w_c, aw_take && w_take)
   `KC_COVER(resp_queue_full_c, !resp_room)
-  `KC_COVER(record_limit_wait_c, rec_req_valid_i && rec_stage_free && !rec_room)
+  `KC_COVER(record_limit_c, rec_count_q[0] == RecCountW'(QrRecLimit))
+  `KC_COVER(record_other_at_limit_c,
+            rec_take && (rec_req_i.client != '0) && (rec_count_q[0] == RecCountW'(QrRecLimit)))
 `endif
 
 endmodule

@@ -19,6 +19,8 @@ module kc_qr_sched
     output logic                             rec_req_valid_o,
     output kc_qr_rec_req_t                   rec_req_o,
     input  logic                             rec_req_ready_i,
+    input  logic                             rec_ack_valid_i,
+    input  kc_rec_ack_t                      rec_ack_i,
     output logic            [NumClients-1:0] client_busy_o
 );
 
@@ -271,6 +273,8 @@ module kc_qr_sched
       .rec_req_valid_o  (rec_req_valid_o),
       .rec_req_o        (rec_req_o),
       .rec_req_ready_i  (rec_req_ready_i),
+      .rec_ack_valid_i  (rec_ack_valid_i),
+      .rec_ack_i        (rec_ack_i),
       .release_valid_o  (release_valid),
       .release_tag_o    (release_tag)
   );

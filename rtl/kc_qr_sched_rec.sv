@@ -21,11 +21,14 @@ module kc_qr_sched_rec
     output logic                          rec_req_valid_o,
     output kc_qr_rec_req_t                rec_req_o,
     input  logic                          rec_req_ready_i,
+    input  logic                          rec_ack_valid_i,
+    input  kc_rec_ack_t                   rec_ack_i,
     output logic                          release_valid_o,
     output logic            [ QrTagW-1:0] release_tag_o
 );
 
   localparam int unsigned OrderCountW = $clog2(QrMaxTagsPerClient + 1);
+  localparam int unsigned RecOpenW = $clog2(QrRecLimit + 1);
   localparam int unsigned FailColW = $bits(job_end_i.fail_col);
   localparam int unsigned RecFailColW = $bits(rec_req_o.word0.fail_col);
 
@@ -157,24 +160,55 @@ module kc_qr_sched_rec
   logic [QrTagW-1:0] rec_tag_q;
 
   logic [NumClients-1:0] head_done;
+  logic [NumClients-1:0] rec_room;
+  logic [NumClients-1:0] head_ready;
   logic advance;
   logic choose;
   logic [ClientW-1:0] pick;
   kc_qr_rec_req_t record;
+
+  logic [NumClients-1:0][RecOpenW-1:0] rec_open_q;
+  logic [NumClients-1:0][RecOpenW:0] rec_load;
+
+  // open records, as the write unit counts them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_open_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        rec_open_q[c] <= rec_open_q[c] +
+            RecOpenW'(release_valid_o && (rec_q.client == ClientW'(c))) -
+            RecOpenW'(rec_ack_valid_i && (rec_ack_i.client == ClientW'(c)));
+      end
+    end
+  end
+
+  // A head is taken only while its client's open records, with the ones in both stages here, stay
+  // below the limit. The write unit then never refuses a record, and a client whose responses are
+  // held cannot park a record in the stages and block the other clients.
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      rec_load[c] = (RecOpenW + 1)'(rec_open_q[c]) +
+          (RecOpenW + 1)'(chosen_valid_q && (chosen_client_q == ClientW'(c))) +
+          (RecOpenW + 1)'(rec_valid_q && (rec_q.client == ClientW'(c)));
+      rec_room[c] = rec_load[c] < (RecOpenW + 1)'(QrRecLimit);
+    end
+  end
 
   // head choice
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_done[c] = order_valid[c] && complete[order_head[c]];
     end
+    head_ready = head_done & rec_room;
     advance = chosen_valid_q && (!rec_valid_q || rec_req_ready_i);
-    choose  = (head_done != '0) && (!chosen_valid_q || advance);
+    choose = (head_ready != '0) && (!chosen_valid_q || advance);
   end
 
   kc_qr_sched_rr u_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(head_done),
+      .request_i(head_ready),
       .advance_i(choose),
       .pick_o   (pick)
   );
@@ -334,8 +368,17 @@ module kc_qr_sched_rec
   `KC_ASSERT(rec_hold_a, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
                          (rec_req_o))
   `KC_ASSERT_KNOWN(rec_valid_known_a, rec_req_valid_o)
+  `KC_ASSERT_KNOWN(rec_ack_valid_known_a, rec_ack_valid_i)
+  `KC_ASSERT(rec_ack_known_a, rec_ack_valid_i |-> !$isunknown(rec_ack_i))
   `KC_ASSERT(rec_known_a, rec_req_valid_o |-> !$isunknown(rec_req_o))
   `KC_ASSERT(rec_pop_onehot_a, $onehot0(order_pop))
+
+  // open records
+  `KC_ASSERT(rec_offer_room_a, rec_req_valid_o |-> rec_open_q[rec_q.client] < RecOpenW'(QrRecLimit))
+  `KC_ASSERT(rec_ack_owed_a, rec_ack_valid_i |-> rec_open_q[rec_ack_i.client] != '0)
+  for (genvar c = 0; c < NumClients; c++) begin : g_room
+    `KC_ASSERT(rec_load_limit_a, rec_load[c] <= (RecOpenW + 1)'(QrRecLimit))
+  end
 `endif
 
   `KC_COVER(rec_write_before_end_c, job_end_valid_i && progress_q[job_end_tag_i].written)
@@ -346,5 +389,7 @@ module kc_qr_sched_rec
   `KC_COVER(rec_write_err_c, advance && (record.word0.status == StWriteErr))
   `KC_COVER(rec_early_c, advance && progress_q[chosen_tag_q].early)
   `KC_COVER(rec_heads_race_c, $countones(head_done) > 1)
+  `KC_COVER(rec_limit_c, rec_load[0] == (RecOpenW + 1)'(QrRecLimit))
+  `KC_COVER(rec_other_at_limit_c, choose && ((head_done & ~rec_room) != '0))
 
 endmodule
