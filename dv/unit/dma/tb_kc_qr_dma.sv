@@ -12,7 +12,8 @@ module tb_kc_qr_dma;
   localparam logic [AddrW-1:0] WindowSize = 32'h0080_0000;
   localparam int JobRegion = 'h1000;
   localparam int WindowMargin = 'h1000;
-  localparam int HoldRefusals = 64;
+  localparam int HoldAtLimit = 64;
+  localparam int HoldOthers = 8;
   localparam int HoldTimeout = 5000;
 
   typedef logic [AddrW-LineShift-1:0] line_t;
@@ -886,10 +887,12 @@ module tb_kc_qr_dma;
   int hold_client = -1;
   int hold_at = 0;
   int hold_cycles = 0;
-  int hold_refused = 0;
+  int hold_limit_cycles = 0;
+  int hold_others = 0;
   int holds_full = 0;
   int holds_timed_out = 0;
   int record_peak = 0;
+  int others_at_limit = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -918,48 +921,60 @@ module tb_kc_qr_dma;
         rec_req_valid <= 1'b0;
         records_sent++;
         if (record_open[c] > record_peak) record_peak = record_open[c];
-        if (record_open[c] > QrNumTags) begin
-          fail($sformatf("client %0d has %0d records open, more than its %0d tags", c,
-                         record_open[c], QrNumTags));
+        if (record_open[c] > QrRecLimit) begin
+          fail($sformatf("client %0d has %0d records open, more than %0d", c, record_open[c],
+                         QrRecLimit));
+        end
+        if (hold_client >= 0 && c != hold_client && record_open[hold_client] == QrRecLimit) begin
+          hold_others++;
+          others_at_limit++;
         end
       end
 
-      // a hold ends once the held client's next record has been refused at the limit for a while
+      // A hold ends once the held client has sat at its limit for a while and the other clients'
+      // records went on meanwhile. A hold that times out at the limit means they were blocked.
       if (hold_client < 0) begin
-        if (records_sent >= hold_at && records_sent + 3 * QrNumTags <= NumRecords) begin
-          hold_client  = $urandom_range(0, NumClients - 1);
-          hold_cycles  = 0;
-          hold_refused = 0;
+        if (records_sent >= hold_at && records_sent + 3 * QrRecLimit <= NumRecords) begin
+          hold_client = $urandom_range(0, NumClients - 1);
+          hold_cycles = 0;
+          hold_limit_cycles = 0;
+          hold_others = 0;
         end
       end else begin
         hold_cycles++;
-        if (record_open[hold_client] == QrNumTags && rec_req_valid && !rec_req_ready &&
-            int'(rec_req.client) == hold_client) begin
-          hold_refused++;
-        end else begin
-          hold_refused = 0;
+        if (record_open[hold_client] == QrRecLimit) hold_limit_cycles++;
+        if (hold_cycles == HoldTimeout && record_open[hold_client] == QrRecLimit) begin
+          fail($sformatf("client %0d at its record limit, %0d records of other clients taken",
+                         hold_client, hold_others));
         end
-        if (hold_refused == HoldRefusals || hold_cycles == HoldTimeout) begin
-          holds_full += hold_refused == HoldRefusals;
+        if ((hold_limit_cycles >= HoldAtLimit && hold_others >= HoldOthers) ||
+            hold_cycles == HoldTimeout) begin
+          holds_full += hold_cycles != HoldTimeout;
           holds_timed_out += hold_cycles == HoldTimeout;
           hold_client = -1;
           hold_at = records_sent + $urandom_range(20, 80);
         end
       end
 
-      // records come in runs, so that they meet data writes and each other, and during a hold
-      // most of them go to the held client
+      // Records come in runs, so that they meet data writes and each other, and during a hold
+      // most of them go to the held client. As the scheduler does, a record is offered only for a
+      // client below its limit.
       if (record_run == 0 && $urandom_range(0, 40) == 0) record_run = $urandom_range(1, 8);
       if ((!rec_req_valid || rec_req_ready) && records_sent < NumRecords &&
           (record_run != 0 || hold_client >= 0)) begin
         automatic int c = $urandom_range(0, NumClients - 1);
         if (hold_client >= 0 && $urandom_range(0, 7) != 0) c = hold_client;
-        if (record_run != 0) record_run--;
-        rec_req_valid <= 1'b1;
-        rec_req.client <= ClientW'(c);
-        rec_req.ring_idx <= RingIdxW'($urandom);
-        rec_req.word0 <= kc_qr_rec_word_t'($urandom);
-        rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
+        for (int k = 0; k < NumClients && record_open[c] >= QrRecLimit; k++) begin
+          c = (c + 1) % NumClients;
+        end
+        if (record_open[c] < QrRecLimit) begin
+          if (record_run != 0) record_run--;
+          rec_req_valid <= 1'b1;
+          rec_req.client <= ClientW'(c);
+          rec_req.ring_idx <= RingIdxW'($urandom);
+          rec_req.word0 <= kc_qr_rec_word_t'($urandom);
+          rec_req.word1 <= kc_qr_rec_word1_t'($urandom);
+        end
       end
       if (rec_ack_valid) begin
         automatic int c = rec_ack.client;
@@ -1195,6 +1210,7 @@ module tb_kc_qr_dma;
     record_run = 0;
     hold_client = -1;
     hold_at = $urandom_range(10, 60);
+    others_at_limit = 0;
     aw_count = 0;
     w_count = 0;
     last_rlast = 1'b1;
@@ -1261,6 +1277,8 @@ module tb_kc_qr_dma;
              joined_writes, w_ahead, aw_ahead);
     $display("record holds at the limit %0d, timed out %0d, most records open for one client %0d",
              holds_full, holds_timed_out, record_peak);
+    $display("records of other clients taken while one client was at its limit %0d",
+             others_at_limit);
     if (skid_loads == 0 || contexts_full == 0 || interleaved == 0 || buffer_full == 0 ||
         queue_full == 0 || smallest_shifts == 0 || joined_writes == 0 || w_ahead == 0 ||
         aw_ahead == 0 || holds_full == 0) begin

@@ -4,6 +4,7 @@ module tb_kc_qr_sched;
 
   localparam int MaxJobCost = QrMaxRows * QrMaxCols;
   localparam int StallLimit = 40;
+  localparam int RecordWaitLimit = 16;
   localparam int ShareTolerancePercent = 10;
   localparam int RingSizes[NumClients] = '{8, 4096, 37, 64};
 
@@ -40,6 +41,7 @@ module tb_kc_qr_sched;
     int duration_per_cost;
     int duration_spread;
     int write_lag;
+    int ack_lag;
     int ready_percent;
     int gap_percent;
     int toggle_percent;
@@ -62,6 +64,8 @@ module tb_kc_qr_sched;
   logic rec_req_valid;
   kc_qr_rec_req_t rec_req;
   logic rec_req_ready;
+  logic rec_ack_valid;
+  kc_rec_ack_t rec_ack;
   logic [NumClients-1:0] client_busy;
 
   always #5 clk_i = ~clk_i;
@@ -82,6 +86,8 @@ module tb_kc_qr_sched;
       .rec_req_valid_o(rec_req_valid),
       .rec_req_o      (rec_req),
       .rec_req_ready_i(rec_req_ready),
+      .rec_ack_valid_i(rec_ack_valid),
+      .rec_ack_i      (rec_ack),
       .client_busy_o  (client_busy)
   );
 
@@ -106,6 +112,20 @@ module tb_kc_qr_sched;
   int tags_held[NumClients];
   int slots_held[NumClients];
   int pending_bind;
+
+  // write unit model: open records, their responses, and a client whose responses are held
+  typedef struct {
+    longint due;
+    int client;
+  } ack_t;
+
+  ack_t acks[$];
+  int rec_open[NumClients];
+  int held_client = -1;
+  bit rec_stage_free;
+  int record_wait[NumClients];
+  int limit_cycles = 0;
+  int records_past_limit = 0;
 
   // issue cycles handed out by the sequencer model since the last job end
   int issued_since_end[NumClients];
@@ -250,6 +270,12 @@ module tb_kc_qr_sched;
   function automatic bit job_complete(job_t job);
     if (!job.good) return 1'b1;
     return job.ended && (!job.needs_write || job.written);
+  endfunction
+
+  function automatic longint completed_at(job_t job);
+    if (!job.good) return job.popped;
+    if (job.needs_write && job.written_at > job.ended_at) return job.written_at;
+    return job.ended_at;
   endfunction
 
   // job ends and write completions, one of each per cycle
@@ -524,6 +550,9 @@ module tb_kc_qr_sched;
       if (rec_req_valid) begin
         int client;
         client = int'(rec_req.client);
+        if (rec_open[client] >= QrRecLimit)
+          fail($sformatf("record of client %0d offered with %0d records open", client,
+                         rec_open[client]));
         if (order[client].size() == 0) begin
           fail($sformatf("record for client %0d with no job", client));
         end else begin
@@ -541,6 +570,40 @@ module tb_kc_qr_sched;
             if (job.good) tag_job[job.tag] = -1;
           end
         end
+      end
+
+      // A complete head of a client with room must leave within a few cycles in which the write
+      // unit could take a record, whatever the other clients hold.
+      for (int c = 0; c < NumClients; c++) begin
+        bit waiting;
+        waiting = order[c].size() > 0 && rec_open[c] <= QrRecLimit - 3;
+        if (waiting) begin
+          waiting = job_complete(jobs[order[c][0]]) && completed_at(jobs[order[c][0]]) < cycle - 1;
+        end
+        if (!waiting || (rec_req_valid && rec_req_ready && int'(rec_req.client) == c)) begin
+          record_wait[c] = 0;
+        end else if (rec_stage_free) begin
+          record_wait[c]++;
+          if (record_wait[c] > RecordWaitLimit) begin
+            fail($sformatf("client %0d: complete record waits, open records %p", c, rec_open));
+            record_wait[c] = 0;
+          end
+        end
+      end
+
+      // open records after this cycle
+      if (held_client >= 0 && rec_open[held_client] == QrRecLimit) begin
+        limit_cycles++;
+        if (rec_req_valid && rec_req_ready && int'(rec_req.client) != held_client)
+          records_past_limit++;
+      end
+      if (rec_req_valid && rec_req_ready) begin
+        rec_open[rec_req.client]++;
+        acks.push_back('{due: cycle + 3 + $urandom_range(knobs.ack_lag), client: rec_req.client});
+      end
+      if (rec_ack_valid) begin
+        if (rec_open[rec_ack.client] == 0) fail("record response without an open record");
+        else rec_open[rec_ack.client]--;
       end
 
       // deficits after this cycle: the issue cycles reported one cycle earlier are charged, then a
@@ -585,7 +648,23 @@ module tb_kc_qr_sched;
       cfg[c].weight = weight[c];
       cfg[c].epsilon = EpsW'($urandom());
     end
-    rec_req_ready = ($urandom_range(99) < knobs.ready_percent);
+    // the write unit model refuses a record at the limit, as a stalled bus would
+    rec_stage_free = ($urandom_range(99) < knobs.ready_percent);
+    rec_req_ready = rec_stage_free && !(rec_req_valid && rec_open[rec_req.client] >= QrRecLimit);
+
+    rec_ack_valid = 1'b0;
+    rec_ack = 'x;
+    if (rst_ni) begin
+      for (int i = 0; i < acks.size(); i++) begin
+        if (acks[i].due <= cycle && acks[i].client != held_client) begin
+          rec_ack_valid = 1'b1;
+          rec_ack.client = ClientW'(acks[i].client);
+          rec_ack.err = 1'($urandom_range(1));
+          acks.delete(i);
+          break;
+        end
+      end
+    end
 
     job_end_valid = 1'b0;
     job_end = 'x;
@@ -659,12 +738,16 @@ module tb_kc_qr_sched;
     jobs.delete();
     end_events.delete();
     write_events.delete();
+    acks.delete();
+    held_client = -1;
     for (int c = 0; c < NumClients; c++) begin
       order[c].delete();
       tags_held[c] = 0;
       slots_held[c] = 0;
       dispatched[c] = 0;
       records[c] = 0;
+      rec_open[c] = 0;
+      record_wait[c] = 0;
     end
     foreach (slot_job[s]) slot_job[s] = -1;
     foreach (tag_job[t]) tag_job[t] = -1;
@@ -729,6 +812,7 @@ module tb_kc_qr_sched;
         duration_per_cost: 16,
         duration_spread: 40,
         write_lag: 30,
+        ack_lag: 40,
         ready_percent: 70,
         gap_percent: 5,
         toggle_percent: 8,
@@ -750,6 +834,7 @@ module tb_kc_qr_sched;
     job_end_valid = 1'b0;
     wr_done_valid = 1'b0;
     rec_req_ready = 1'b0;
+    rec_ack_valid = 1'b0;
     idle(3);
     rst_ni <= 1'b1;
 
@@ -788,6 +873,19 @@ module tb_kc_qr_sched;
     if (tag_limit_hits == 0) fail("no client reached the tag limit");
     if (kept_slot_waits == 0) fail("the kept slots never held a job back");
 
+    // responses of client 0 held while every client keeps finishing short jobs
+    knobs.ready_percent = 60;
+    knobs.toggle_percent = 0;
+    held_client = 0;
+    for (int c = 0; c < NumClients; c++) feeding[c] <= 1'b1;
+    random_phase(6000);
+    held_client = -1;
+    wait_drained(20000);
+    $display("client 0 at its record limit for %0d cycles, %0d other records taken meanwhile",
+             limit_cycles, records_past_limit);
+    if (limit_cycles == 0) fail("the held client never reached its record limit");
+    if (records_past_limit == 0) fail("no record of another client taken at the limit");
+
     // shares by weight with every client saturating
     knobs = '{
         pre_error_percent: 0,
@@ -799,6 +897,7 @@ module tb_kc_qr_sched;
         duration_per_cost: 64,
         duration_spread: 0,
         write_lag: 4,
+        ack_lag: 8,
         ready_percent: 100,
         gap_percent: 0,
         toggle_percent: 0,
