@@ -648,7 +648,8 @@ module tb_kc_qr_sched;
       cfg[c].weight = weight[c];
       cfg[c].epsilon = EpsW'($urandom());
     end
-    // the write unit model refuses a record at the limit, as a stalled bus would
+    // A record offered at the limit is failed above and also refused here, so that the model's
+    // count never passes the limit.
     rec_stage_free = ($urandom_range(99) < knobs.ready_percent);
     rec_req_ready = rec_stage_free && !(rec_req_valid && rec_open[rec_req.client] >= QrRecLimit);
 
