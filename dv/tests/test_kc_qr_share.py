@@ -30,8 +30,8 @@ STEPS_AFTER = 16
 STEP_BOUNDS = (0.90, 1.10)
 SETTLE_LIMIT = 20000
 
-# settling after a weight change, interface specification section "Scheduling and AXI traffic"
-WEIGHT_SETTLE = 22000
+# settling time after a weight write, interface specification section "Weight changes"
+WEIGHT_SETTLE = 40000
 
 
 async def saturated(dut, seed, weights, idle=None, ring=RING):
