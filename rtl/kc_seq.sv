@@ -277,6 +277,8 @@ module kc_seq
       .cand_i       (op_cand),
       .client_i     (slot_client),
       .weight_i     (client_weight),
+      .lone_i       ('0),
+      .ahead_i      ('0),
       .grant_valid_o(op_grant),
       .grant_slot_o (op_slot)
   );

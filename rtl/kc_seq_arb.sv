@@ -2,14 +2,22 @@
 
 module kc_seq_arb
   import kc_pkg::*;
-(
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic [  NumSlots-1:0]              cand_i,
-    input  logic [  NumSlots-1:0][ClientW-1:0] client_i,
-    input  logic [NumClients-1:0][WeightW-1:0] weight_i,
-    output logic                               grant_valid_o,
-    output logic [     SlotW-1:0]              grant_slot_o
+#(
+    parameter bit LoneFirst = 1'b0,
+    parameter bit OldestInClient = 1'b0
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [  NumSlots-1:0]               cand_i,
+    input  logic [  NumSlots-1:0][ ClientW-1:0] client_i,
+    input  logic [NumClients-1:0][ WeightW-1:0] weight_i,
+    // read only by the qr rules
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  NumSlots-1:0]               lone_i,
+    input  logic [  NumSlots-1:0][NumSlots-1:0] ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                grant_valid_o,
+    output logic [     SlotW-1:0]               grant_slot_o
 );
 
   localparam int unsigned AgeW = $clog2(IssueAgeLimit + 1);
@@ -64,6 +72,9 @@ module kc_seq_arb
   logic [NumClients-1:0][NumSlots-1:0] client_pick;
   logic [NumSlots-1:0] weighted_onehot, oldest_onehot, grant_onehot, entry;
   logic aged_grant;
+  logic [NumSlots-1:0] lone_cand, lone_onehot;
+  logic lone_grant, weighted_grant;
+  logic [NumClients-1:0][NumSlots-1:0] ring_first;
 
   // requests per client
   always_comb begin
@@ -73,7 +84,22 @@ module kc_seq_arb
       end
       client_request[client] = client_slots[client] != '0;
       client_credit[client]  = client_request[client] && (credit_q[client] != '0);
-      client_pick[client]    = pick_slot(client_slots[client], slot_ptr_q[client]);
+    end
+  end
+
+  // slot within each client
+  always_comb begin
+    for (int client = 0; client < NumClients; client++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        logic [NumSlots-1:0] elder;
+        for (int other = 0; other < NumSlots; other++) begin
+          elder[other] = ahead_i[other][slot];
+        end
+        ring_first[client][slot] = client_slots[client][slot] &&
+            ((elder & client_slots[client]) == '0);
+      end
+      client_pick[client] = OldestInClient ? ring_first[client] :
+          pick_slot(client_slots[client], slot_ptr_q[client]);
     end
   end
 
@@ -98,14 +124,36 @@ module kc_seq_arb
   assign aged_grant = ((oldest_onehot & cand_i) != '0) && (age_q[slot_index(
       oldest_onehot
   )] >= AgeW'(IssueAgeLimit));
-  assign grant_onehot = aged_grant ? oldest_onehot : weighted_onehot;
+
+  // lone slots in turn, behind aged grants
+  if (LoneFirst) begin : g_lone
+    logic [SlotW-1:0] lone_ptr_q;
+
+    assign lone_cand   = cand_i & lone_i;
+    assign lone_onehot = pick_slot(lone_cand, lone_ptr_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lone_ptr_q <= '0;
+      end else if (lone_grant) begin
+        lone_ptr_q <= grant_slot_o;
+      end
+    end
+  end else begin : g_no_lone
+    assign lone_cand   = '0;
+    assign lone_onehot = '0;
+  end
+
+  assign lone_grant = !aged_grant && (lone_cand != '0);
+  assign weighted_grant = grant_valid_o && !aged_grant && !lone_grant;
+  assign grant_onehot = aged_grant ? oldest_onehot : lone_grant ? lone_onehot : weighted_onehot;
   assign grant_valid_o = (cand_i != '0);
   assign grant_slot_o = slot_index(grant_onehot);
 
   // credits
   always_comb begin
     credit_d = credit_q;
-    if (grant_valid_o && !aged_grant) begin
+    if (weighted_grant) begin
       if (new_round) begin
         for (int client = 0; client < NumClients; client++) begin
           credit_d[client] = (weight_i[client] == '0) ? WeightW'(1) : weight_i[client];
@@ -144,7 +192,7 @@ module kc_seq_arb
       credit_q  <= credit_d;
       older_q   <= older_d;
       waiting_q <= cand_i & ~grant_onehot;
-      if (grant_valid_o && !aged_grant) begin
+      if (weighted_grant) begin
         client_ptr_q <= client_sel;
         slot_ptr_q[client_sel] <= grant_slot_o;
       end
@@ -179,6 +227,30 @@ module kc_seq_arb
   // a slot waits exactly while its age runs
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_wait_check
     `KC_ASSERT(arb_age_waiting_a, waiting_q[slot] == (age_q[slot] != '0))
+  end
+
+  // qr rules
+  if (LoneFirst) begin : g_lone_check
+    `KC_ASSERT(arb_lone_kept_a,
+               grant_valid_o && !aged_grant && (lone_cand != '0) |-> lone_i[grant_slot_o])
+    `KC_COVER(arb_lone_over_weighted_c, lone_grant && ((cand_i & ~lone_i) != '0))
+    `KC_COVER(arb_lone_several_c, lone_grant && !$onehot(lone_cand))
+    `KC_COVER(arb_lone_behind_aged_c, aged_grant && (lone_cand != '0))
+  end
+
+  // jobs of one client bind in ring order, so their slots are strictly ordered
+  if (OldestInClient) begin : g_ring_check
+    for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+      for (genvar other = 0; other < NumSlots; other++) begin : g_pair
+        if (other != slot) begin : g_distinct
+          `KC_ASSERT(arb_ahead_order_a,
+                     cand_i[slot] && cand_i[other] && (client_i[slot] == client_i[other]) |->
+                     ahead_i[slot][other] != ahead_i[other][slot])
+        end
+      end
+    end
+    `KC_COVER(arb_ring_not_lowest_c, weighted_grant && (weighted_onehot != pick_slot(
+              client_slots[client_sel], SlotW'(NumSlots - 1))))
   end
 
   `KC_COVER(arb_aged_grant_c, grant_valid_o && aged_grant)
