@@ -22,6 +22,7 @@ kc_qr_dma.sv
 kc_seq_arb.sv
 kc_qr_seq_board.sv
 kc_qr_seq_slot.sv
+kc_qr_seq_order.sv
 kc_qr_seq.sv
 kc_qr_gen.sv
 kc_qr_rot_lane.sv

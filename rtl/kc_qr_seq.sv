@@ -154,12 +154,31 @@ module kc_qr_seq
   end
 
   // issue arbitration
-  kc_seq_arb u_arb (
+  logic [NumSlots-1:0] lone;
+  logic [NumSlots-1:0][NumSlots-1:0] ahead;
+
+  kc_qr_seq_order u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bind_valid_i(bind_valid_i),
+      .bind_i      (bind_i),
+      .bound_i     (bound),
+      .client_i    (slot_client),
+      .lone_o      (lone),
+      .ahead_o     (ahead)
+  );
+
+  kc_seq_arb #(
+      .LoneFirst     (1'b1),
+      .OldestInClient(1'b1)
+  ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cand_i       (cand),
       .client_i     (slot_client),
       .weight_i     (client_weight),
+      .lone_i       (lone),
+      .ahead_i      (ahead),
       .grant_valid_o(grant_valid),
       .grant_slot_o (grant_slot)
   );
