@@ -3,5 +3,6 @@
 ../../../rtl/kc_seq_arb.sv
 ../../../rtl/kc_qr_seq_board.sv
 ../../../rtl/kc_qr_seq_slot.sv
+../../../rtl/kc_qr_seq_order.sv
 ../../../rtl/kc_qr_seq.sv
 tb_kc_qr_seq.sv
