@@ -78,6 +78,8 @@ test-dot: venv
 test-arb: venv
 	$(call sim_cocotb,$(BUILD)/arb,$(CURDIR)/dv/unit/arb/tb_kc_seq_arb.f,tb_kc_seq_arb,test_kc_seq_arb,$(CURDIR)/dv/unit/arb)
 	$(VENV_PY) dv/check_results.py $(BUILD)/arb/results.xml
+	$(call sim_cocotb,$(BUILD)/arb_qr,$(CURDIR)/dv/unit/arb/tb_kc_qr_seq_arb.f,tb_kc_qr_seq_arb,test_kc_qr_seq_arb,$(CURDIR)/dv/unit/arb)
+	$(VENV_PY) dv/check_results.py $(BUILD)/arb_qr/results.xml
 
 # unit testbenches of the qr engine
 test-qr-units: test-qr-gen test-qr-rot test-qr-dma test-qr-rstore test-qr-back test-qr-sched test-qr-seq

@@ -6,27 +6,34 @@ AGE_LIMIT = 16
 
 
 class Grant:
-    def __init__(self, slot=None, aged=False, reload=False):
+    def __init__(self, slot=None, aged=False, reload=False, lone=False):
         self.valid = slot is not None
         self.slot = slot
         self.aged = aged
         self.reload = reload
+        self.lone = lone
 
     def __repr__(self):
         if not self.valid:
             return "no grant"
-        kind = "aged" if self.aged else "weighted, new round" if self.reload else "weighted"
+        kind = "aged" if self.aged else "lone" if self.lone else \
+            "weighted, new round" if self.reload else "weighted"
         return f"slot {self.slot} ({kind})"
 
 
 class ArbModel:
-    def __init__(self):
+    """lone_first and oldest_in_client select the rules of the QR engine, both off for kc_chol."""
+
+    def __init__(self, lone_first=False, oldest_in_client=False):
+        self.lone_first = lone_first
+        self.oldest_in_client = oldest_in_client
         self.reset()
 
     def reset(self):
         self.credit = [0] * CLIENTS
         self.client_ptr = 0
         self.slot_ptr = [0] * CLIENTS
+        self.lone_ptr = 0
         self.age = [0] * SLOTS
         self.start = [None] * SLOTS
         self.waited = [0] * SLOTS
@@ -35,10 +42,15 @@ class ArbModel:
     def state(self):
         waiting = {s: (self.age[s], self.start[s]) for s in range(SLOTS) if self.age[s]}
         return (f"credit {self.credit} client_ptr {self.client_ptr} slot_ptr {self.slot_ptr} "
+                f"lone_ptr {self.lone_ptr} "
                 f"waiting slot:(age, start) {waiting}")
 
-    def decide(self, cand, clients, weights):
-        """The grant of this cycle, from the state and the inputs, without updating the state."""
+    def decide(self, cand, clients, weights, lone=0, rank=None):
+        """The grant of this cycle, from the state and the inputs, without updating the state.
+
+        lone is a mask of the slots whose client holds no other slot, and rank[s] the position of
+        slot s's job in the bind order of all slots, lower for an earlier bind.
+        """
         slots = [s for s in range(SLOTS) if cand >> s & 1]
         if not slots:
             return Grant()
@@ -49,6 +61,13 @@ class ArbModel:
             if self.age[oldest] >= AGE_LIMIT:
                 return Grant(oldest, aged=True)
 
+        if self.lone_first:
+            lone_slots = [s for s in slots if lone >> s & 1]
+            if lone_slots:
+                slot = next((self.lone_ptr + k) % SLOTS for k in range(1, SLOTS + 1)
+                            if (self.lone_ptr + k) % SLOTS in lone_slots)
+                return Grant(slot, lone=True)
+
         wanting = {clients[s] for s in slots}
         pool = {c for c in wanting if self.credit[c] > 0}
         reload = not pool
@@ -56,15 +75,20 @@ class ArbModel:
             pool = wanting
         client = next((self.client_ptr + k) % CLIENTS for k in range(1, CLIENTS + 1)
                       if (self.client_ptr + k) % CLIENTS in pool)
-        slot = next((self.slot_ptr[client] + k) % SLOTS for k in range(1, SLOTS + 1)
-                    if (self.slot_ptr[client] + k) % SLOTS in slots
-                    and clients[(self.slot_ptr[client] + k) % SLOTS] == client)
+        if self.oldest_in_client:
+            slot = min((s for s in slots if clients[s] == client), key=lambda s: rank[s])
+        else:
+            slot = next((self.slot_ptr[client] + k) % SLOTS for k in range(1, SLOTS + 1)
+                        if (self.slot_ptr[client] + k) % SLOTS in slots
+                        and clients[(self.slot_ptr[client] + k) % SLOTS] == client)
         return Grant(slot, reload=reload)
 
-    def step(self, cand, clients, weights):
+    def step(self, cand, clients, weights, lone=0, rank=None):
         """Decide, then move the state to the next cycle."""
-        grant = self.decide(cand, clients, weights)
-        if grant.valid and not grant.aged:
+        grant = self.decide(cand, clients, weights, lone, rank)
+        if grant.lone:
+            self.lone_ptr = grant.slot
+        elif grant.valid and not grant.aged:
             client = clients[grant.slot]
             if grant.reload:
                 self.credit = [max(w, 1) for w in weights]

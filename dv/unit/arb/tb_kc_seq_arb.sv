@@ -16,6 +16,8 @@ module tb_kc_seq_arb
       .cand_i       (cand_i),
       .client_i     (client_i),
       .weight_i     (weight_i),
+      .lone_i       ('0),
+      .ahead_i      ('0),
       .grant_valid_o(grant_valid_o),
       .grant_slot_o (grant_slot_o)
   );

@@ -58,6 +58,10 @@ class Bench:
         self.model.reset()
         self.at_edge = True
 
+    def inputs(self):
+        """The model's inputs besides the requests."""
+        return self.clients, self.weights
+
     def drive(self, cand, clients=None, weights=None):
         if clients is not None:
             self.clients = list(clients)
@@ -86,11 +90,11 @@ class Bench:
         self.at_edge = False
         self.drive(cand, clients, weights)
         await Timer(1, unit="ns")
-        self.compare(cand, self.model.decide(cand, self.clients, self.weights), "grant")
-        grant = self.model.step(cand, self.clients, self.weights)
+        self.compare(cand, self.model.decide(cand, *self.inputs()), "grant")
+        grant = self.model.step(cand, *self.inputs())
         grant.request = cand
         if grant.valid:
-            self.cov["aged" if grant.aged else "weighted"] += 1
+            self.cov["aged" if grant.aged else "lone" if grant.lone else "weighted"] += 1
             self.cov["reload"] += grant.reload
             self.cov["zero_weight"] += grant.reload and 0 in self.weights
             saturated = sum(1 for s in range(SLOTS) if self.model.age[s] == AGE_LIMIT)
@@ -109,20 +113,19 @@ class Bench:
         # requests whose grant differs between the old state and the reset state show an asynchronous reset
         cand = read(self.dut.cand_i)
         for _ in range(64):
-            if before.decide(cand, self.clients, self.weights).slot != \
-                    self.model.decide(cand, self.clients, self.weights).slot:
+            if before.decide(cand, *self.inputs()).slot != self.model.decide(cand, *self.inputs()).slot:
                 self.cov["reset_visible"] += 1
                 break
             cand = self.rng.getrandbits(SLOTS)
         self.drive(cand)
         await Timer(1, unit="ns")
-        self.compare(cand, self.model.decide(cand, self.clients, self.weights), "just after the reset edge")
+        self.compare(cand, self.model.decide(cand, *self.inputs()), "just after the reset edge")
         for _ in range(cycles):
             await FallingEdge(self.dut.clk_i)
             cand = self.rng.getrandbits(SLOTS)
             self.drive(cand)
             await Timer(1, unit="ns")
-            self.compare(cand, self.model.decide(cand, self.clients, self.weights), "in reset")
+            self.compare(cand, self.model.decide(cand, *self.inputs()), "in reset")
         await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
         self.at_edge = True
