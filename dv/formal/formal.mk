@@ -2,7 +2,7 @@ FORMAL_SRC := $(CURDIR)/dv/formal
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_sched.small kc_sched.bmc \
+FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_seq_arb.prove_qr kc_sched.small kc_sched.bmc \
   kc_seq.bmc kc_seq.prove kc_seq.prove_d4 kc_seq.prove_d2 kc_seq.prove_d1 \
   kc_qr_seq_board.prove kc_qr_seq_board.cover kc_ram_1r1w.prove kc_ram_1r1w.cover \
   kc_qr_rstore.rows kc_qr_rstore.exponent kc_qr_rstore.cover kc_qr_back.prove kc_qr_back.cover

@@ -1,5 +1,6 @@
 [tasks]
 prove
+prove_qr
 
 [options]
 mode prove
@@ -9,7 +10,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000
+prove: read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000
+prove_qr: read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000 -G LoneFirst=1 -G OldestInClient=1
 prep -top kc_seq_arb_formal
 
 [files]

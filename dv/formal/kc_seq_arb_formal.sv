@@ -1,6 +1,8 @@
 module kc_seq_arb_formal
   import kc_pkg::*;
 #(
+    parameter bit LoneFirst = 1'b0,
+    parameter bit OldestInClient = 1'b0,
     parameter int unsigned ActiveSlots = NumSlots,
     parameter int unsigned Bound = IssueAgeLimit + ActiveSlots,
     localparam int unsigned WaitW = $clog2(Bound + 1)
@@ -9,18 +11,36 @@ module kc_seq_arb_formal
     input logic                               rst_ni,
     input logic [  NumSlots-1:0]              cand_i,
     input logic [  NumSlots-1:0][ClientW-1:0] client_i,
-    input logic [NumClients-1:0][WeightW-1:0] weight_i
+    input logic [NumClients-1:0][WeightW-1:0] weight_i,
+    input logic [  NumSlots-1:0]              lone_i,
+    input logic [  NumSlots-1:0][  SlotW-1:0] rank_i
 );
 
   logic grant_valid;
   logic [SlotW-1:0] grant_slot;
+  logic [NumSlots-1:0][NumSlots-1:0] ahead;
 
-  kc_seq_arb dut (
+  // any strict order of the slots, free in every cycle, with ties in rank broken by slot
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      for (int other = 0; other < NumSlots; other++) begin
+        ahead[slot][other] = (rank_i[slot] < rank_i[other]) ||
+            ((rank_i[slot] == rank_i[other]) && (slot < other));
+      end
+    end
+  end
+
+  kc_seq_arb #(
+      .LoneFirst     (LoneFirst),
+      .OldestInClient(OldestInClient)
+  ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cand_i       (cand_i),
       .client_i     (client_i),
       .weight_i     (weight_i),
+      .lone_i       (lone_i),
+      .ahead_i      (ahead),
       .grant_valid_o(grant_valid),
       .grant_slot_o (grant_slot)
   );
@@ -128,5 +148,24 @@ module kc_seq_arb_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok == '1);
   arb_grant_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overdue == '0);
+
+  // qr rules below the age rule
+  logic lone_ok, ring_ok;
+
+  always_comb begin
+    lone_ok = !LoneFirst || aged_any || ((cand_i & lone_i) == '0) || lone_i[grant_slot];
+    ring_ok = 1'b1;
+    if (OldestInClient && grant_valid && !aged_any && (!LoneFirst || ((cand_i & lone_i) == '0))) begin
+      for (int other = 0; other < NumSlots; other++) begin
+        if (cand_i[other] && (client_i[other] == client_i[grant_slot]) && ahead[other][grant_slot])
+          ring_ok = 1'b0;
+      end
+    end
+  end
+
+  arb_lone_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lone_ok);
+  arb_ring_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_ok);
 
 endmodule
