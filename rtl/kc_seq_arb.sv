@@ -60,7 +60,6 @@ module kc_seq_arb
 
   logic [NumClients-1:0][WeightW-1:0] credit_q, credit_d;
   logic [ClientW-1:0] client_ptr_q;
-  logic [NumClients-1:0][SlotW-1:0] slot_ptr_q;
   logic [NumSlots-1:0][AgeW-1:0] age_q;
   logic [NumSlots-1:0] waiting_q;
   logic [NumSlots-1:0][NumSlots-1:0] older_q, older_d;
@@ -74,7 +73,6 @@ module kc_seq_arb
   logic aged_grant;
   logic [NumSlots-1:0] lone_cand, lone_onehot;
   logic lone_grant, weighted_grant;
-  logic [NumClients-1:0][NumSlots-1:0] ring_first;
 
   // requests per client
   always_comb begin
@@ -88,18 +86,34 @@ module kc_seq_arb
   end
 
   // slot within each client
-  always_comb begin
-    for (int client = 0; client < NumClients; client++) begin
-      for (int slot = 0; slot < NumSlots; slot++) begin
-        logic [NumSlots-1:0] elder;
-        for (int other = 0; other < NumSlots; other++) begin
-          elder[other] = ahead_i[other][slot];
+  if (OldestInClient) begin : g_ring
+    always_comb begin
+      for (int client = 0; client < NumClients; client++) begin
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          logic [NumSlots-1:0] elder;
+          for (int other = 0; other < NumSlots; other++) begin
+            elder[other] = ahead_i[other][slot];
+          end
+          client_pick[client][slot] = client_slots[client][slot] &&
+              ((elder & client_slots[client]) == '0);
         end
-        ring_first[client][slot] = client_slots[client][slot] &&
-            ((elder & client_slots[client]) == '0);
       end
-      client_pick[client] = OldestInClient ? ring_first[client] :
-          pick_slot(client_slots[client], slot_ptr_q[client]);
+    end
+  end else begin : g_rotate
+    logic [NumClients-1:0][SlotW-1:0] slot_ptr_q;
+
+    always_comb begin
+      for (int client = 0; client < NumClients; client++) begin
+        client_pick[client] = pick_slot(client_slots[client], slot_ptr_q[client]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_ptr_q <= '0;
+      end else if (weighted_grant) begin
+        slot_ptr_q[client_sel] <= grant_slot_o;
+      end
     end
   end
 
@@ -184,7 +198,6 @@ module kc_seq_arb
     if (!rst_ni) begin
       credit_q     <= '0;
       client_ptr_q <= '0;
-      slot_ptr_q   <= '0;
       age_q        <= '0;
       waiting_q    <= '0;
       older_q      <= '0;
@@ -194,7 +207,6 @@ module kc_seq_arb
       waiting_q <= cand_i & ~grant_onehot;
       if (weighted_grant) begin
         client_ptr_q <= client_sel;
-        slot_ptr_q[client_sel] <= grant_slot_o;
       end
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (!cand_i[slot] || grant_onehot[slot]) begin
