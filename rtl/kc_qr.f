@@ -23,6 +23,7 @@ kc_seq_arb.sv
 kc_qr_seq_board.sv
 kc_qr_seq_slot.sv
 kc_qr_pipe.sv
+kc_qr_seq_order.sv
 kc_qr_seq.sv
 kc_qr_gen.sv
 kc_qr_rot_lane.sv
