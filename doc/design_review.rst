@@ -457,7 +457,7 @@ held (1.538 for the weight-1 client at 8:4:2:1).
      - A move's landing read is reserved at issue. A meeting beat goes into
        the one-entry skid and ``rready`` is low while the skid is full. A row
        counts as landed only once its beat is in the RAM.
-     - ``test_qr_traffic_skid_four_moves`` (``make test-qr-traffic``), the
+     - ``test_qr_traffic_landing_skid`` (``make test-qr-traffic``), the
        cover points ``skid_four_moves_c``, ``board_four_in_flight_c`` and
        ``board_youngest_steps_c``, and the assertions that the skid never
        overflows and that a move reads only a landed entry.
@@ -482,7 +482,7 @@ held (1.538 for the weight-1 client at 8:4:2:1).
        32 per client, and a client at that limit never holds back another
        client's record.
      - The share tests' count of cycles with a waiting job and no free tag,
-       zero on every seed, and ``test_qr_traffic_records_flow_past_held_client``
+       zero on every seed, and ``test_qr_traffic_held_client``
        (``make test-qr-traffic``).
    * - QR-23
      - The budgets counted 257 issues for a 32 x 8 solve where moves, loads,

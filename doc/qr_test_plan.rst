@@ -58,9 +58,9 @@ Top-level suites
        ``test_qr_traffic_disable_drain``, ``test_qr_traffic_read_error``,
        ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``,
        ``test_qr_traffic_write_stall``, ``test_qr_traffic_tag_limit``,
-       ``test_qr_traffic_record_limit``, ``test_qr_traffic_disable_at_dispatch``,
-       ``test_qr_traffic_skid_four_moves``,
-       ``test_qr_traffic_records_flow_past_held_client``
+       ``test_qr_traffic_record_limit``, ``test_qr_traffic_fast_responses``,
+       ``test_qr_traffic_disable_at_dispatch``, ``test_qr_traffic_landing_skid``,
+       ``test_qr_traffic_held_client``
 
 Unit testbenches
 ----------------
@@ -169,11 +169,12 @@ Corner cases
    * - One client's write responses held until it reaches its 32 open
        records, while the other clients' records must keep reaching AW and
        their responses
-     - ``test_qr_traffic_records_flow_past_held_client``
+     - ``test_qr_traffic_held_client``
    * - A slot that ends its scan and issues four moves in consecutive cycles
        while another slot's eight-beat burst streams back to back
-     - ``test_qr_traffic_skid_four_moves``, which fails unless the skid
-       cover point is hit
+     - ``test_qr_traffic_landing_skid``, which fails unless at least 40
+       scans end into read data that streams for 12 cycles, and the cover
+       point ``skid_four_moves_c`` in the coverage run
    * - An idle client's 32 x 8 job at weight 1 while three clients saturate
        at 8:4:2:1, served as a lone slot
      - ``make qr-latency``, at equal weights and at 8:4:2:1, the worst
@@ -237,7 +238,7 @@ Invariants
        proof
    * - A client at its limit of open records holds back no record of another
        client
-     - ``test_qr_traffic_records_flow_past_held_client``
+     - ``test_qr_traffic_held_client``
    * - A client holds at most 48 tags, each from its dispatch until the DMA
        takes its record, so at most 49 of its bound jobs have no record on AW
      - ``test_qr_traffic_tag_limit``, which counts binds against records

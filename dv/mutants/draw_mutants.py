@@ -60,6 +60,8 @@ QR_UNIT_FILES = [
     "kc_qr_dma.sv",
     "kc_qr_seq_board.sv",
     "kc_qr_seq_slot.sv",
+    "kc_qr_seq_order.sv",
+    "kc_qr_pipe.sv",
     "kc_qr_seq.sv",
     "kc_qr_gen.sv",
     "kc_qr_rot_lane.sv",
