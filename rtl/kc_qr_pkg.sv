@@ -32,6 +32,9 @@ package kc_qr_pkg;
   // n reciprocals, n back steps, n row beats and the x beat
   localparam int unsigned QrMaxJobIssues = (QrMaxRows + 3) * (QrMaxCols + 1);
 
+  // issue wait before an aged grant
+  localparam int unsigned QrIssueAgeLimit = 64;
+
   // deficit round robin quantum, in issues per unit of weight
   localparam int unsigned QrQuantumShift = 7;
 

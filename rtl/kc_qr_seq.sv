@@ -169,7 +169,9 @@ module kc_qr_seq
 
   kc_seq_arb #(
       .LoneFirst     (1'b1),
-      .OldestInClient(1'b1)
+      .OldestInClient(1'b1),
+      .AgeLimit      (QrIssueAgeLimit),
+      .ChargeAll     (1'b1)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -4,7 +4,9 @@ module kc_seq_arb
   import kc_pkg::*;
 #(
     parameter bit LoneFirst = 1'b0,
-    parameter bit OldestInClient = 1'b0
+    parameter bit OldestInClient = 1'b0,
+    parameter int unsigned AgeLimit = IssueAgeLimit,
+    parameter bit ChargeAll = 1'b0
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -20,7 +22,7 @@ module kc_seq_arb
     output logic [     SlotW-1:0]               grant_slot_o
 );
 
-  localparam int unsigned AgeW = $clog2(IssueAgeLimit + 1);
+  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
 
   function automatic logic [NumSlots-1:0] pick_slot(input logic [NumSlots-1:0] request,
                                                     input logic [SlotW-1:0] last);
@@ -65,7 +67,7 @@ module kc_seq_arb
   logic [NumSlots-1:0][NumSlots-1:0] older_q, older_d;
 
   logic [NumClients-1:0][NumSlots-1:0] client_slots;
-  logic [NumClients-1:0] client_request, client_credit, client_pool, client_onehot;
+  logic [NumClients-1:0] client_request, client_credit, client_pool, client_onehot, round_pool;
   logic new_round;
   logic [ClientW-1:0] client_sel;
   logic [NumClients-1:0][NumSlots-1:0] client_pick;
@@ -119,7 +121,7 @@ module kc_seq_arb
 
   // weighted pick over clients, a new round when no requester has credit left
   assign new_round = (client_credit == '0);
-  assign client_pool = new_round ? client_request : client_credit;
+  assign client_pool = new_round ? round_pool : client_credit;
   assign client_onehot = pick_client(client_pool, client_ptr_q);
   assign client_sel = client_index(client_onehot);
   assign weighted_onehot = client_pick[client_sel];
@@ -137,7 +139,7 @@ module kc_seq_arb
 
   assign aged_grant = ((oldest_onehot & cand_i) != '0) && (age_q[slot_index(
       oldest_onehot
-  )] >= AgeW'(IssueAgeLimit));
+  )] >= AgeW'(AgeLimit));
 
   // lone slots in turn, behind aged grants
   if (LoneFirst) begin : g_lone
@@ -165,15 +167,98 @@ module kc_seq_arb
   assign grant_slot_o = slot_index(grant_onehot);
 
   // credits
-  always_comb begin
-    credit_d = credit_q;
-    if (weighted_grant) begin
-      if (new_round) begin
-        for (int client = 0; client < NumClients; client++) begin
-          credit_d[client] = (weight_i[client] == '0) ? WeightW'(1) : weight_i[client];
+  if (ChargeAll) begin : g_charge_all
+    // Five bits hold twice the largest weight. A client fills them only while its own aged and
+    // lone grants outrun its share, and the debt beyond that is dropped.
+    localparam int unsigned DebtW = WeightW + 1;
+    localparam int unsigned TakenW = $clog2(NumClients * ((1 << DebtW) + (1 << WeightW)) + 1);
+
+    logic [NumClients-1:0][DebtW-1:0] debt_q, debt_d, debt_base;
+    logic [NumClients-1:0][WeightW-1:0] credit_base;
+    logic [NumClients-1:0] charge, in_debt, debt_full, paid;
+    logic reload;
+    logic [TakenW-1:0] taken;
+
+    assign reload = grant_valid_o && new_round;
+
+    // A new round is opened by a client that comes out of the reload with credit, when there is
+    // one. Otherwise the client after the last weighted grant would take a grant on debt in every
+    // round and never pay it back.
+    always_comb begin
+      for (int client = 0; client < NumClients; client++) begin
+        paid[client] = client_request[client] &&
+            (((weight_i[client] == '0) ? DebtW'(1) : DebtW'(weight_i[client])) > debt_q[client]);
+      end
+    end
+
+    assign round_pool = (paid != '0) ? paid : client_request;
+
+    always_comb begin
+      for (int client = 0; client < NumClients; client++) begin
+        logic [DebtW-1:0] quota;
+        quota = (weight_i[client] == '0) ? DebtW'(1) : DebtW'(weight_i[client]);
+        charge[client] = (grant_onehot & client_slots[client]) != '0;
+        credit_base[client] = credit_q[client];
+        debt_base[client] = debt_q[client];
+        if (reload) begin
+          credit_base[client] = (quota > debt_q[client]) ? WeightW'(quota - debt_q[client]) : '0;
+          debt_base[client]   = (debt_q[client] > quota) ? debt_q[client] - quota : '0;
+        end
+        in_debt[client] = charge[client] && (credit_base[client] == '0);
+        debt_full[client] = in_debt[client] && (debt_base[client] == '1);
+
+        credit_d[client] = credit_base[client];
+        debt_d[client] = debt_base[client];
+        if (charge[client] && !in_debt[client]) begin
+          credit_d[client] = credit_base[client] - WeightW'(1);
+        end else if (in_debt[client] && !debt_full[client]) begin
+          debt_d[client] = debt_base[client] + DebtW'(1);
         end
       end
-      credit_d[client_sel] = credit_d[client_sel] - WeightW'(1);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        debt_q <= '0;
+      end else begin
+        debt_q <= debt_d;
+      end
+    end
+
+    // units taken from all balances in this cycle
+    always_comb begin
+      taken = '0;
+      for (int client = 0; client < NumClients; client++) begin
+        taken += TakenW'(credit_base[client] - credit_d[client]);
+        taken += TakenW'(debt_d[client] - debt_base[client]);
+      end
+    end
+
+    `KC_ASSERT(arb_charge_onehot_a, grant_valid_o |-> $onehot(charge))
+    `KC_ASSERT(arb_charge_taken_a, taken == TakenW'(grant_valid_o && (debt_full == '0)))
+
+    for (genvar client = 0; client < NumClients; client++) begin : g_debt_check
+      `KC_ASSERT(arb_credit_no_wrap_a, credit_d[client] <= credit_base[client])
+      `KC_ASSERT(arb_debt_no_wrap_a, debt_d[client] >= debt_base[client])
+      `KC_ASSERT(arb_credit_or_debt_a, (credit_q[client] == '0) || (debt_q[client] == '0))
+    end
+
+    `KC_COVER(arb_charge_debt_c, in_debt != '0)
+    `KC_COVER(arb_reload_pays_debt_c, reload && (debt_q != '0))
+    `KC_COVER(arb_aged_charged_c, aged_grant && (in_debt == '0))
+  end else begin : g_charge_weighted
+    assign round_pool = client_request;
+
+    always_comb begin
+      credit_d = credit_q;
+      if (weighted_grant) begin
+        if (new_round) begin
+          for (int client = 0; client < NumClients; client++) begin
+            credit_d[client] = (weight_i[client] == '0) ? WeightW'(1) : weight_i[client];
+          end
+        end
+        credit_d[client_sel] = credit_d[client_sel] - WeightW'(1);
+      end
     end
   end
 
@@ -211,7 +296,7 @@ module kc_seq_arb
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (!cand_i[slot] || grant_onehot[slot]) begin
           age_q[slot] <= '0;
-        end else if (age_q[slot] != AgeW'(IssueAgeLimit)) begin
+        end else if (age_q[slot] != AgeW'(AgeLimit)) begin
           age_q[slot] <= age_q[slot] + AgeW'(1);
         end
       end
@@ -224,9 +309,8 @@ module kc_seq_arb
 
   // age order among slots that keep waiting
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_age_check
-    `KC_ASSERT(
-        arb_aged_first_a,
-        cand_i[slot] && waiting_q[slot] && (age_q[slot] == AgeW'(IssueAgeLimit)) |-> aged_grant)
+    `KC_ASSERT(arb_aged_first_a,
+               cand_i[slot] && waiting_q[slot] && (age_q[slot] == AgeW'(AgeLimit)) |-> aged_grant)
     for (genvar other = 0; other < NumSlots; other++) begin : g_pair
       if (other != slot) begin : g_distinct
         `KC_ASSERT(arb_order_a,
