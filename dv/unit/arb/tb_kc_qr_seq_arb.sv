@@ -1,5 +1,6 @@
 module tb_kc_qr_seq_arb
   import kc_pkg::*;
+  import kc_qr_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -14,7 +15,9 @@ module tb_kc_qr_seq_arb
 
   kc_seq_arb #(
       .LoneFirst     (1'b1),
-      .OldestInClient(1'b1)
+      .OldestInClient(1'b1),
+      .AgeLimit      (QrIssueAgeLimit),
+      .ChargeAll     (1'b1)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

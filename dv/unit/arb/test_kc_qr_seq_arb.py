@@ -2,8 +2,8 @@ from collections import Counter
 
 import cocotb
 
-from arb_model import AGE_LIMIT, CLIENTS, SLOTS, ArbModel
-from test_kc_seq_arb import ALL, Bench, mask_of, pack
+from arb_model import CLIENTS, DEBT_MAX, QR_AGE_LIMIT, SLOTS, ArbModel
+from test_kc_seq_arb import ALL, Bench, mask_of, pack, read
 
 
 def lone_of(bound, clients):
@@ -15,7 +15,8 @@ def lone_of(bound, clients):
 class QrBench(Bench):
     def __init__(self, dut, seed=0):
         super().__init__(dut, seed)
-        self.model = ArbModel(lone_first=True, oldest_in_client=True)
+        self.model = ArbModel(lone_first=True, oldest_in_client=True, age_limit=QR_AGE_LIMIT, charge_all=True)
+        self.most_debt = 0
         self.lone = 0
         self.rank = list(range(SLOTS))
 
@@ -33,12 +34,31 @@ class QrBench(Bench):
         self.dut.ahead_i.value = 0
         await super().reset()
 
+    def compare(self, cand, expected, when):
+        super().compare(cand, expected, when)
+
+        # credit and debt registers against the model, before the cycle
+        arb = self.dut.u_arb
+        credit = read(arb.credit_q)
+        debt = read(arb.g_charge_all.debt_q)
+        seen_credit = [credit >> (4 * c) & 0xF for c in range(CLIENTS)]
+        seen_debt = [debt >> (5 * c) & 0x1F for c in range(CLIENTS)]
+        if seen_credit != self.model.credit or seen_debt != self.model.debt:
+            raise AssertionError(
+                f"cycle {self.cycle} {when}: credit {seen_credit} debt {seen_debt}, "
+                f"model {self.model.credit} {self.model.debt}")
+
     async def step(self, cand, clients=None, weights=None, lone=None, rank=None):
         if lone is not None:
             self.lone = lone
         if rank is not None:
             self.rank = list(rank)
         grant = await super().step(cand, clients, weights)
+        if grant.valid:
+            self.cov["debt"] += grant.debt
+            self.cov["reload_debt"] += grant.reload and any(self.model.debt)
+        self.cov["debt_full"] += DEBT_MAX in self.model.debt
+        self.most_debt = max(self.most_debt, *self.model.debt)
         grant.clients = list(self.clients)
         grant.rank = list(self.rank)
         return grant
@@ -93,13 +113,15 @@ async def test_lone_slot(dut):
         if grant.valid and grant.request >> 7 & 1:
             assert grant.slot == 7 or grant.aged, f"cycle {cycle}: lone slot 7 passed over for {grant}"
 
-    # lone grants take no credit, so the weighted rounds keep 8:4:2
-    weighted = [grant.slot for _, grant in bench.grants if grant.valid and not grant.aged and not grant.lone]
-    for start in range(0, len(weighted) - 14 + 1, 14):
-        counts = Counter(clients[s] for s in weighted[start:start + 14])
-        assert [counts[c] for c in range(CLIENTS)] == [8, 4, 2, 0], f"weighted round at {start}: {dict(counts)}"
+    # every grant is charged, so the three saturating clients keep 8:4:2 with their aged grants
+    counts = Counter(clients[grant.slot] for cycle, grant in bench.grants if cycle >= 500 and grant.valid)
+    heavy = counts[0] + counts[1] + counts[2]
+    for client, weight in enumerate(weights[:3]):
+        ratio = counts[client] / heavy / (weight / 14)
+        dut._log.info(f"client {client}: {counts[client]} grants, {ratio:.3f} of its share among clients 0 to 2")
+        assert 0.95 <= ratio <= 1.05, f"client {client} at {ratio:.3f} of its share"
     bench.report()
-    bench.need("lone", "aged", "weighted", "reload")
+    bench.need("lone", "aged", "weighted", "reload", "debt")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -120,10 +142,10 @@ async def test_lone_rotation(dut):
         "a weighted grant while a lone slot asked"
     longest = waits(bench)
     dut._log.info(f"longest waits: {dict(sorted(longest.items()))}")
-    assert max(longest.values()) <= AGE_LIMIT + SLOTS - 1
-    assert all(longest[s] >= AGE_LIMIT for s in range(13))
+    assert max(longest.values()) <= QR_AGE_LIMIT + SLOTS - 1
+    assert all(longest[s] >= QR_AGE_LIMIT for s in range(13))
     bench.report()
-    bench.need("lone", "aged")
+    bench.need("lone", "aged", "debt_full")
 
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
@@ -187,7 +209,7 @@ async def test_qr_wait_bound(dut):
         longest = waits(bench, first)
         dut._log.info(f"clients {clients}: longest wait {max(longest.values())}")
         assert len(longest) == SLOTS, f"slots never served: {set(range(SLOTS)) - set(longest)}"
-        assert max(longest.values()) <= AGE_LIMIT + SLOTS - 1
+        assert max(longest.values()) <= QR_AGE_LIMIT + SLOTS - 1
     bench.report()
     bench.need("aged", "weighted", "lone", "age_queue")
 
@@ -236,4 +258,45 @@ async def test_qr_random(dut):
             await bench.reset_now(rng.randint(1, 4))
             request = 0
     bench.report()
-    bench.need("aged", "weighted", "lone", "reload", "reset", "reset_visible")
+    bench.need("aged", "weighted", "lone", "reload", "reset", "reset_visible", "debt", "reload_debt")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_qr_shares(dut):
+    """Every slot asks in every cycle with uneven slot counts, and each client gets its weight's share."""
+    bench = QrBench(dut, 61)
+    await bench.reset()
+    rng = bench.rng
+
+    # no client is lone, and no client's aged grants reach its share
+    cases = [
+        ([8, 4, 2, 1], [5, 3, 6, 2]),
+        ([8, 4, 2, 1], [7, 4, 3, 2]),
+        ([1, 1, 1, 1], [2, 3, 4, 7]),
+        ([1, 1, 1, 1], [6, 2, 5, 3]),
+    ]
+    for weights, held in cases:
+        await bench.reset_now(2)
+        clients = [c for c in range(CLIENTS) for _ in range(held[c])]
+        rng.shuffle(clients)
+        rank = rng.sample(range(SLOTS), SLOTS)
+        first = bench.cycle
+        bench.most_debt = 0
+        for _ in range(6000):
+            await bench.step(ALL, clients, weights, lone=0, rank=rank)
+
+        # shares after the first age queue has drained
+        window = [grant for cycle, grant in bench.grants if cycle >= first + 1000]
+        assert all(grant.valid for grant in window)
+        counts = Counter(clients[grant.slot] for grant in window)
+        aged = Counter(clients[grant.slot] for grant in window if grant.aged)
+        for client in range(CLIENTS):
+            target = weights[client] / sum(weights)
+            ratio = counts[client] / len(window) / target
+            dut._log.info(f"weights {weights} slots {held} client {client}: {ratio:.3f} of its share, "
+                          f"aged grants {aged[client] / len(window):.3f} against a share of {target:.3f}")
+            assert 0.95 <= ratio <= 1.05, f"weights {weights} slots {held}: client {client} at {ratio:.3f}"
+        dut._log.info(f"weights {weights} slots {held}: most debt {bench.most_debt}")
+        assert bench.most_debt < DEBT_MAX
+    bench.report()
+    bench.need("aged", "weighted", "reload", "debt", "reload_debt")

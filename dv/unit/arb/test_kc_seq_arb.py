@@ -97,7 +97,7 @@ class Bench:
             self.cov["aged" if grant.aged else "lone" if grant.lone else "weighted"] += 1
             self.cov["reload"] += grant.reload
             self.cov["zero_weight"] += grant.reload and 0 in self.weights
-            saturated = sum(1 for s in range(SLOTS) if self.model.age[s] == AGE_LIMIT)
+            saturated = sum(1 for s in range(SLOTS) if self.model.age[s] == self.model.age_limit)
             self.cov["age_queue"] += saturated >= 2
         self.grants.append((self.cycle, grant))
         self.cycle += 1
