@@ -11,7 +11,7 @@ smtbmc bitwuzla
 
 [script]
 prove: read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000
-prove_qr: read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000 -G LoneFirst=1 -G OldestInClient=1
+prove_qr: read_slang kc_pkg.sv kc_seq_arb.sv kc_seq_arb_formal.sv --top kc_seq_arb_formal --unroll-limit 20000 -G LoneFirst=1 -G OldestInClient=1 -G AgeLimit=64 -G ChargeAll=1
 prep -top kc_seq_arb_formal
 
 [files]

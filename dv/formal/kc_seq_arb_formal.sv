@@ -3,8 +3,10 @@ module kc_seq_arb_formal
 #(
     parameter bit LoneFirst = 1'b0,
     parameter bit OldestInClient = 1'b0,
+    parameter int unsigned AgeLimit = IssueAgeLimit,
+    parameter bit ChargeAll = 1'b0,
     parameter int unsigned ActiveSlots = NumSlots,
-    parameter int unsigned Bound = IssueAgeLimit + ActiveSlots,
+    parameter int unsigned Bound = AgeLimit + ActiveSlots,
     localparam int unsigned WaitW = $clog2(Bound + 1)
 ) (
     input logic                               clk_i,
@@ -32,7 +34,9 @@ module kc_seq_arb_formal
 
   kc_seq_arb #(
       .LoneFirst     (LoneFirst),
-      .OldestInClient(OldestInClient)
+      .OldestInClient(OldestInClient),
+      .AgeLimit      (AgeLimit),
+      .ChargeAll     (ChargeAll)
   ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -86,9 +90,9 @@ module kc_seq_arb_formal
   end
 
   // age order of the waiting slots, read from the arbiter
-  localparam int unsigned Limit = IssueAgeLimit;
+  localparam int unsigned Limit = AgeLimit;
   localparam int unsigned RankW = $clog2(NumSlots + 1);
-  localparam int unsigned AgeW = $clog2(IssueAgeLimit + 1);
+  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
 
   logic [NumSlots-1:0] waiting, aged, overdue, order_ok, rank_ok;
   logic [NumSlots-1:0][RankW-1:0] older_count;
