@@ -327,23 +327,39 @@ with an operation ready. Its QR rules sit behind parameters that ``kc_chol``
 leaves at their defaults, so ``kc_chol`` keeps its round robin within a
 client and its results. The first rule that applies decides:
 
-#. the age rule of ``kc_chol``, a slot that has waited 16 cycles, the
-   oldest first
+#. the age rule of ``kc_chol``, a slot that has waited 64 cycles
+   (``QrIssueAgeLimit``, 16 in ``kc_chol``), the oldest first
 #. a lone slot, whose client holds no other slot, several in turn
 #. the weighted pick over the clients, and within the chosen client the slot
    whose job is earliest in the client's ring order
 
 Jobs of a client bind in ring order, so the earliest job is the one bound
 first, and it goes first because its record holds back every later record of
-the client. A lone grant takes no weighted credit. Without the lone rule a
+the client. Without the lone rule a
 lone 32 x 8 job of the weight-1 client at 8:4:2:1 would get one cycle in 15,
 about 4,275 cycles for its 285 issues, against about 2,350 cycles on an idle
 engine. The rule gives a client at most one slot's rate, about one sixth of the
 issue cycles, and never applies to a saturating client, which holds two
 slots or more.
 
-A ready slot is served within 31 cycles of the first cycle it is ready,
-because it reaches the age limit after 16 cycles and only the slots that
+Every grant is charged to the credit of its client, whichever rule made it.
+A charge that finds no credit left is kept as debt, up to 31 units per
+client. When a new round starts, each client is reloaded to its weight less
+its debt, and debt beyond the weight is carried into the next round. The new
+round is opened by a client that still has credit after the reload, when
+there is one. Otherwise the client after the last weighted grant would take a
+grant on debt in every round and never pay it back. Over a long window every
+client with work is served in proportion to its weight, as long as its own
+aged and lone grants stay below its share. Debt reaches its limit only when
+they do not, and the excess is then dropped.
+
+With all 16 slots ready in every cycle, the slots of a client other than its
+earliest one are served by age alone. At an age limit of 16 these aged
+grants, one per slot whatever the weight, decided a large part of the
+shares, which is why the QR engine waits 64 cycles and charges them.
+
+A ready slot is served within 79 cycles of the first cycle it is ready,
+because it reaches the age limit after 64 cycles and only the slots that
 started waiting before it, 15 at most, are served ahead of it from then on.
 A cycle that no slot of a client can use goes to the other clients and is
 not given back in a later round. The scheduler makes up for it, because the
@@ -354,11 +370,15 @@ Drain and weight changes
 
 The drain bound of the specification is derived from the largest job, a
 64 x 8 problem with ``OPCODE`` 1, which issues at most ``(m + 3)(n + 1) =
-603`` operations. A slot is served within 31 cycles of being ready, so the
-cycles in which it has an operation ready number at most 32 per issue, or
-19,296. In every other cycle that is not memory time, an operation of the
-job is in flight on one dependency chain, and the longest chain of the job
-is 3,761 cycles. In it each step waits 24 cycles for the previous step of
+603`` operations. The derivation below takes a slot to be served within 31
+cycles of being ready, which is the age limit of 16. With the QR engine's
+limit of 64 the ready cycles come to 80 per issue, or 48,240, so the bound
+is no longer derived by this sum.
+
+With the limit of 16 the cycles in which a slot has an operation ready
+number at most 32 per issue, or 19,296. In every other cycle that is not
+memory time, an operation of the job is in flight on one dependency chain,
+and the longest chain of the job is 3,761 cycles. In it each step waits 24 cycles for the previous step of
 its row and for the same step of the row ahead, a move waits for the
 write-back of the row four places older, and the end of the problem adds the
 root, the exponents, eight back-substitution steps of 31 cycles and the
