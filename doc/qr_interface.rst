@@ -379,19 +379,21 @@ The block issues at most one operation per cycle, for one of the slots that
 have an operation ready. The slot is chosen by the first of these rules that
 applies:
 
-#. A slot that has waited 16 cycles is served, the one that has waited
+#. A slot that has waited 64 cycles is served, the one that has waited
    longest first.
 #. A slot whose client holds no other slot is served. Several such slots
    take turns.
 #. A client is chosen by weight among the clients with a slot ready, and
    within it the slot whose job is earliest in the client's ring.
 
-A cycle granted under the second rule is not counted against the client's
-weight in the third. The second rule gives a client at most the issue rate
-of one slot, because it applies only while the client holds a single slot.
-A client that keeps the block loaded holds two slots or more, so the rule
-never changes the shares of saturating clients. The third rule serves first
-the job whose record holds back the client's later records.
+Every issue cycle is counted against the weight of its client, whichever
+rule granted it. Cycles that the first two rules grant a client beyond its
+credit, up to 31, are deducted from its following rounds. The second
+rule gives a client at most the issue rate of one slot, because it applies
+only while the client holds a single slot. A client that keeps the block
+loaded holds two slots or more, so the rule never applies to saturating
+clients. The third rule serves first the job whose record holds back the
+client's later records.
 
 A tag is free again in the cycle the DMA takes the job's record into its
 record stage, which holds one record of any client until the write channel
