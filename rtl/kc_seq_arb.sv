@@ -168,9 +168,9 @@ module kc_seq_arb
 
   // credits
   if (ChargeAll) begin : g_charge_all
-    // Five bits hold twice the largest weight. A client fills them only while its own aged and
-    // lone grants outrun its share, and the debt beyond that is dropped.
-    localparam int unsigned DebtW = WeightW + 1;
+    // Debt saturates at 127 grants, about twice the peak of the QR share runs at 8:4:2:1. Only a
+    // client whose aged and lone grants outrun its weight for longer loses the excess.
+    localparam int unsigned DebtW = WeightW + 3;
     localparam int unsigned TakenW = $clog2(NumClients * ((1 << DebtW) + (1 << WeightW)) + 1);
 
     logic [NumClients-1:0][DebtW-1:0] debt_q, debt_d, debt_base;

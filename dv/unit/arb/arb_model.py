@@ -4,7 +4,7 @@ SLOTS = 16
 CLIENTS = 4
 AGE_LIMIT = 16
 QR_AGE_LIMIT = 64
-DEBT_MAX = 31
+DEBT_MAX = 127
 
 
 class Grant:

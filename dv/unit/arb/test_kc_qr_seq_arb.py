@@ -42,7 +42,7 @@ class QrBench(Bench):
         credit = read(arb.credit_q)
         debt = read(arb.g_charge_all.debt_q)
         seen_credit = [credit >> (4 * c) & 0xF for c in range(CLIENTS)]
-        seen_debt = [debt >> (5 * c) & 0x1F for c in range(CLIENTS)]
+        seen_debt = [debt >> (7 * c) & 0x7F for c in range(CLIENTS)]
         if seen_credit != self.model.credit or seen_debt != self.model.debt:
             raise AssertionError(
                 f"cycle {self.cycle} {when}: credit {seen_credit} debt {seen_debt}, "
