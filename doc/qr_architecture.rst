@@ -343,7 +343,7 @@ issue cycles, and never applies to a saturating client, which holds two
 slots or more.
 
 Every grant is charged to the credit of its client, whichever rule made it.
-A charge that finds no credit left is kept as debt, up to 31 units per
+A charge that finds no credit left is kept as debt, up to 127 units per
 client. When a new round starts, each client is reloaded to its weight less
 its debt, and debt beyond the weight is carried into the next round. The new
 round is opened by a client that still has credit after the reload, when

@@ -388,7 +388,7 @@ applies:
 
 Every issue cycle is counted against the weight of its client, whichever
 rule granted it. Cycles that the first two rules grant a client beyond its
-credit, up to 31, are deducted from its following rounds. The second
+credit, up to 127, are deducted from its following rounds. The second
 rule gives a client at most the issue rate of one slot, because it applies
 only while the client holds a single slot. A client that keeps the block
 loaded holds two slots or more, so the rule never applies to saturating
