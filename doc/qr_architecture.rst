@@ -370,23 +370,21 @@ Drain and weight changes
 
 The drain bound of the specification is derived from the largest job, a
 64 x 8 problem with ``OPCODE`` 1, which issues at most ``(m + 3)(n + 1) =
-603`` operations. The derivation below takes a slot to be served within 31
-cycles of being ready, which is the age limit of 16. With the QR engine's
-limit of 64 the ready cycles come to 80 per issue, or 48,240, so the bound
-is no longer derived by this sum.
-
-With the limit of 16 the cycles in which a slot has an operation ready
-number at most 32 per issue, or 19,296. In every other cycle that is not
+603`` operations. A slot with an operation ready reaches the age limit of 64
+cycles and then waits at most for the 15 slots that reached it earlier, so it
+has an operation ready in at most 80 cycles per issue, or 48,240 cycles for
+the job. Neither the lone-slot rule nor the weights can hold an aged slot
+back, because the age rule comes first. In every other cycle that is not
 memory time, an operation of the job is in flight on one dependency chain,
-and the longest chain of the job is 3,761 cycles. In it each step waits 24 cycles for the previous step of
-its row and for the same step of the row ahead, a move waits for the
-write-back of the row four places older, and the end of the problem adds the
-root, the exponents, eight back-substitution steps of 31 cycles and the
-writeback.
-Zero elements only remove operations. The sum, 23,057 cycles, is stated as
-24,576 cycles per job. Waits for a read ID or a write credit that only other
-clients' requests hold are not memory time of the client and are not part of
-the sum, so the 1,519 cycles left over are their margin.
+and the longest chain of the job is 3,761 cycles. In it each step waits 24
+cycles for the previous step of its row and for the same step of the row
+ahead, a move waits for the write-back of the row four places older, and
+the end of the problem adds the root, the exponents, eight
+back-substitution steps of 31 cycles and the writeback. Zero elements only
+remove operations. The sum, 52,001 cycles, is stated as 57,344 cycles per
+job. Waits for a read ID or a write credit that only other clients' requests
+hold are not memory time of the client and are not part of the sum, so the
+5,343 cycles left over are their margin.
 
 After a ``WEIGHT`` write, every job bound before it leaves its slot within
 the drain bound plus its own memory time, and the jobs bound later follow
@@ -394,10 +392,11 @@ the new shares. With the 100-cycle memory of the measurement, a 64 x 8 job
 makes at most 16 read bursts (nine for the scan and seven for the rows read
 again) and nine data writes, each outstanding for at most 228 cycles (the
 latency and the beats of the 16 read IDs on one channel), which is 5,700
-cycles. One arbiter round (at most 60 weighted grants) and one scheduler
+cycles. One arbiter round (at most 60 weighted grants, and at most 508 more
+while the four clients pay a debt of 127 grants each) and one scheduler
 round (128 issues per unit of weight, at most 7,680 issue cycles) then bring
-the credits and deficits to the new weights. The total, 38,016 cycles, is
-stated as a settling time of 40,000 cycles.
+the credits and deficits to the new weights. The total, 71,292 cycles, is
+stated as a settling time of 72,000 cycles.
 
 DMA and AXI
 -----------

@@ -57,7 +57,7 @@ the table below.
    * - ``EPSILON`` (client offset 0x24)
      - [15:0] rank threshold, unsigned, in units of one LSB of A
    * - Drain bound (section "Disable and drain")
-     - 24,576 cycles per job of the disabled client that holds a slot,
+     - 57,344 cycles per job of the disabled client that holds a slot,
        counted as in ``kc_chol``, with at most 48 dispatched jobs
 
 Descriptor
@@ -406,7 +406,7 @@ Weight changes
 
 A new ``WEIGHT`` applies from the next round of the issue arbiter and of the
 scheduler, and jobs bound before the write keep their slots until they end.
-The issue share settles within 40,000 cycles of the write. While every
+The issue share settles within 72,000 cycles of the write. While every
 enabled client keeps jobs of mixed sizes waiting for a slot, with a memory
 that answers in 100 cycles, each client's share of the issue cycles over the
 20,000 cycles that follow the settling time of the last ``WEIGHT`` write,

@@ -9,7 +9,8 @@ from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, run_batch, r
 from test_kc_clients import check_records_once, covered, spans
 from test_kc_qr_clients import SLVERR, DECERR, check_statuses, good_tasks, halt_and_resume, held
 
-DRAIN_LIMIT = 16384
+# drain bound per job, interface specification section "Registers"
+DRAIN_LIMIT = 57344
 JOBS = 130
 SPANS = 3
 SLOT_BITS = 4
