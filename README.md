@@ -130,9 +130,13 @@ rounding, the residual norm, and on request x by back substitution.
 - 64 job tags, at most 48 per client, DRR charged with the issue cycles each
   client receives, free slots handed out by weight share after the two-slot
   guarantee, two slots kept free for a client that holds none.
-- Issue cycles go first to a slot that has waited 16 cycles, then to a slot
+- Issue cycles go first to a slot that has waited 64 cycles, then to a slot
   whose client holds no other slot, then by weight, and within a client to
-  the job earliest in its ring.
+  the job earliest in its ring. Every issue cycle is charged to its client's
+  weight, whichever rule granted it.
+- At most 32 open records per client, and a client at that limit never
+  holds back the records of the others.
+- One shared pipe carries every issued operation to the datapath units.
 - At most 32 open records per client, and a client whose write responses
   are held never holds back the records of the others.
 
@@ -183,8 +187,8 @@ when a cover point of its test plan or a cover property of its RTL is never
 hit, unless the property is listed with its reason as unreachable or as
 waived (`make coverage-qr` runs the QR part alone). `make formal` runs the
 SymbiYosys proofs in `dv/formal/`, of both blocks. `make mutants`
-applies the 66 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
-`kc_chol`, 30 in `kc_qr`) to copies of the RTL and fails if one survives that is neither proved equivalent nor
+applies the 68 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
+`kc_chol`, 32 in `kc_qr`) to copies of the RTL and fails if one survives that is neither proved equivalent nor
 waived. The Python packages are installed into `build/venv` from
 `dv/requirements.txt`.
 
@@ -299,22 +303,24 @@ register, and carries hold buffers (see "Known issues").
 
 QR engine, which is not yet released:
 
-- The issue share at 4:2:1:1 misses on one of the six seeds of `make
-  qr-fairness` (seed 1302, 0.945 for the weight-2 client) and on one of six
-  further seeds run outside the suite (seed 2002, 0.933), and the test is
-  listed as a known failure. Records are written in ring order, so a client
-  whose 24 tags are held by finished jobs behind one long job cannot
-  dispatch, and the slots it frees go to the other clients.
-- `make qr-share` misses in every run and its four tests are listed as known
-  failures. At 1:1:1:1 the ratios are 0.927 to 1.061. At 8:4:2:1 the weight-1
-  client gets 1.538, because the two-slot guarantee gives it more slots than
-  its weight is worth. At 4:2:1 with three clients the ratios are within the
-  bound, but the weight-4 client ran out of waiting jobs, as its arena cannot
-  feed a longer ring, so the run does not count. After a weight change the
-  steps of 2,000 cycles stay within 0.90 to 1.10 only from 28,000 cycles on,
-  while steps before the change already range from 0.707 to 1.256.
-- A client at its limit of 32 open records holds up the single record output
-  of the scheduler, so records of the other clients wait too.
+- `test_qr_share_weights_8421` misses and is listed as a known failure. At
+  8:4:2:1 the weight-4 client gets 0.940 of its share against 0.95 to 1.05.
+  It holds about four slots, and in 2,616 of the 20,000 cycles none of them
+  had an operation ready, so its slots cannot offer its share of the issue
+  port. Neither a staging context nor a move overlapped with a row's last
+  step was built, and the slot hand-out by weight share was not changed.
+- `test_qr_share_weight_change` misses its own step limit and is listed as a
+  known failure. After the weights 4:2:1:1 are written to 1:1:2:4, every
+  step of 2,000 cycles stays within 0.90 to 1.10 only from 24,000 cycles
+  after the write, against the test's limit of 20,000. The specification's
+  own measure, the share over the 20,000 cycles that start 72,000 cycles
+  after the write, is within 0.95 to 1.05 in the same run.
+- A client's debt of issue cycles saturates at 127 grants. A client whose
+  aged and lone grants outrun its weight for longer is charged no more than
+  that, so its share can then pass its weight.
+- The age limit of 64 cycles, which the shares need, raised the drain bound
+  to 57,344 cycles per job and the settling time after a weight write to
+  72,000 cycles.
 - `rec_write_with_end_c` (a job's last write completing in the cycle of its
   job end) needs a write response in the cycle after the W handshake, which
   the test memory cannot give, so it is listed as waived and that case of
