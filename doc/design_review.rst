@@ -467,9 +467,9 @@ held (1.538 for the weight-1 client at 8:4:2:1).
        an idle engine, which is 1.9 times against 1.5.
      - high
      - A slot whose client holds no other slot is served ahead of the
-       weighted pick and takes no weighted credit. It gains at most one
-       slot's rate, and a saturating client holds two slots or more, so the
-       shares do not change.
+       weighted pick. It gains at most one slot's rate, and a saturating
+       client holds two slots or more, so the shares do not change. Its
+       grants are charged to its client like any other (QR-25).
      - ``make qr-latency``, also at 8:4:2:1 with the idle client at weight
        1, worst of its injection phases.
    * - QR-22
