@@ -501,3 +501,74 @@ held (1.538 for the weight-1 client at 8:4:2:1).
      - low
      - Corrected.
      - None needed.
+
+The share runs on the RTL with four contexts found QR-25. The change that
+fixed it, a longer QR age limit and every grant charged to its client, was
+reviewed by a reviewer who had no part in it and read the requirements, the
+changed architecture and the specification, which gave QR-26 to QR-29.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QR-25
+     - With four contexts the issue port was busy in every cycle and the 16
+       slots always had work, so many slots reached the age limit of 16
+       cycles. Aged grants, one per slot whatever the weight, then decided
+       much of the share. At 8:4:2:1 the weight-1 client got 1.659 of its
+       share, and at 1:1:1:1 the shares followed the slots held (0.912 to
+       1.055).
+     - high
+     - The QR arbiter serves a slot by age only after 64 cycles, and every
+       grant, by age, as a lone slot or by weight, is charged to its
+       client's credit. A grant beyond the credit becomes a debt of up to
+       127 grants that later rounds pay. The drain bound and the settling
+       time were derived again.
+     - ``make qr-share`` and ``make qr-fairness``, the arbiter testbench's
+       share test with every slot asking (``make test-arb``), and the proof
+       ``kc_seq_arb.prove_qr``.
+   * - QR-26
+     - At 15:15:15:1 the lightest client's two slots reach the age limit
+       about every 65 to 80 cycles, more than its weight allows, its debt
+       stays at 127 and a model of the arbiter gives it 1.41 times its
+       share, while the specification promised the share for any weights.
+     - medium
+     - The specification promises the share only while the sum of the
+       weights of the clients with work is at most 16 times the smallest.
+       The README lists the limit.
+     - None. No test runs weights outside the stated range.
+   * - QR-27
+     - The settling time counted a debt of 127 grants as 508 cycles, but
+       debt is paid only at reloads, one weight a round, while aged grants
+       add to it. A model gave 3,234 cycles at 8:4:2:1, which put the total
+       at 74,018 cycles against the stated 72,000.
+     - medium
+     - The payback is bounded from the weight range of QR-26 (4,006
+       cycles), and the settling time is 76,000 cycles.
+     - ``test_qr_share_weight_change`` (``make qr-share``), whose window
+       starts 76,000 cycles after the write.
+   * - QR-28
+     - A disabled client's job in its writeback phase waits for write
+       credits that other clients' beats hold while the subordinate holds
+       WREADY low. Those cycles counted toward the drain bound, and a
+       writeback operation that waits for a credit leaves the age order, so
+       the bound did not hold for a slow subordinate.
+     - low
+     - The specification does not count cycles in which the job waits for
+       a read ID or a place in the write-data buffer that other clients'
+       requests hold.
+     - ``test_qr_traffic_disable_drain`` (``make test-qr-traffic``) with the
+       100-cycle memory.
+   * - QR-29
+     - The specification said that only aged and lone grants beyond the
+       credit become debt, while the arbiter also charges a weighted grant
+       in a round that no requesting client could open with credit.
+     - low
+     - The specification says that a grant beyond the credit becomes debt
+       whichever rule gave it.
+     - The arbiter testbench's cycle model (``make test-arb``).

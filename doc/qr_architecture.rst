@@ -382,9 +382,11 @@ ahead, a move waits for the write-back of the row four places older, and
 the end of the problem adds the root, the exponents, eight
 back-substitution steps of 31 cycles and the writeback. Zero elements only
 remove operations. The sum, 52,001 cycles, is stated as 57,344 cycles per
-job. Waits for a read ID or a write credit that only other clients' requests
-hold are not memory time of the client and are not part of the sum, so the
-5,343 cycles left over are their margin.
+job. Waits for a read ID or a write credit that other clients' requests hold
+depend on the memory alone and are not counted by the specification. A
+writeback operation that waits for a write credit drops out of the age
+order and enters it again when the credit returns, so those waits are not
+bounded by the age rule.
 
 After a ``WEIGHT`` write, every job bound before it leaves its slot within
 the drain bound plus its own memory time, and the jobs bound later follow
@@ -392,11 +394,17 @@ the new shares. With the 100-cycle memory of the measurement, a 64 x 8 job
 makes at most 16 read bursts (nine for the scan and seven for the rows read
 again) and nine data writes, each outstanding for at most 228 cycles (the
 latency and the beats of the 16 read IDs on one channel), which is 5,700
-cycles. One arbiter round (at most 60 weighted grants, and at most 508 more
-while the four clients pay a debt of 127 grants each) and one scheduler
+cycles. One arbiter round (at most 60 weighted grants) and one scheduler
 round (128 issues per unit of weight, at most 7,680 issue cycles) then bring
-the credits and deficits to the new weights. The total, 71,292 cycles, is
-stated as a settling time of 72,000 cycles.
+the credits and deficits to the new weights. A debt of 127 grants is paid
+only at reloads, one weight a round, while the client's two aged slots can
+add up to two grants every 65 cycles. With the sum of the weights at most 16
+times the smallest, the lightest client's share is at least 1/16 of the
+cycles and its debt falls by at least 1/16 - 2/65 of a grant a cycle, so it
+is paid within 4,006 cycles. The total, 74,790 cycles, is stated as a
+settling time of 76,000 cycles. With a larger spread of weights the aged
+grants of the lightest client's two slots can pass its share, its debt then
+stays at 127, and neither the settling time nor the share holds.
 
 DMA and AXI
 -----------

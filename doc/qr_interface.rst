@@ -58,7 +58,9 @@ the table below.
      - [15:0] rank threshold, unsigned, in units of one LSB of A
    * - Drain bound (section "Disable and drain")
      - 57,344 cycles per job of the disabled client that holds a slot,
-       counted as in ``kc_chol``, with at most 48 dispatched jobs
+       counted as in ``kc_chol``, with at most 48 dispatched jobs. Cycles in
+       which the job waits for a read ID or a place in the write-data buffer
+       that other clients' requests hold are not counted either.
 
 Descriptor
 ----------
@@ -387,8 +389,9 @@ applies:
    within it the slot whose job is earliest in the client's ring.
 
 Every issue cycle is counted against the weight of its client, whichever
-rule granted it. Cycles that the first two rules grant a client beyond its
-credit, up to 127, are deducted from its following rounds. The second
+rule granted it. Cycles that any rule grants a client beyond its credit, up
+to 127, are deducted from its following rounds, and a charge beyond that is
+dropped. The second
 rule gives a client at most the issue rate of one slot, because it applies
 only while the client holds a single slot. A client that keeps the block
 loaded holds two slots or more, so the rule never applies to saturating
@@ -406,11 +409,15 @@ Weight changes
 
 A new ``WEIGHT`` applies from the next round of the issue arbiter and of the
 scheduler, and jobs bound before the write keep their slots until they end.
-The issue share settles within 72,000 cycles of the write. While every
+The issue share settles within 76,000 cycles of the write. While every
 enabled client keeps jobs of mixed sizes waiting for a slot, with a memory
-that answers in 100 cycles, each client's share of the issue cycles over the
-20,000 cycles that follow the settling time of the last ``WEIGHT`` write,
-divided by its share of the weights, lies within 0.95 to 1.05. The
+that answers in 100 cycles, and the sum of the weights of the clients with
+work is at most 16 times the smallest of them, each client's share of the
+issue cycles over the 20,000 cycles that follow the settling time of the
+last ``WEIGHT`` write, divided by its share of the weights, lies within 0.95
+to 1.05. With a larger spread of weights, the two slots of the lightest
+client can be served by the age rule alone more often than its weight
+allows, so its share can pass its weight. The
 settling time and the drain bound are derived in the Kaposvar-CHOL QR engine
 architecture, section "Drain and weight changes".
 

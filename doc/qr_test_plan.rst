@@ -391,7 +391,7 @@ the other shares. No problem may be bound for client 1.
 The weight-change test writes the new weights while every client has jobs
 in flight and counts the share against them in 16 steps of 2,000 cycles
 from the last write. The interface specification requires each ratio over
-the 20,000 cycles that start 72,000 cycles after the last write to lie within
+the 20,000 cycles that start 76,000 cycles after the last write to lie within
 0.95 to 1.05 (Kaposvar-CHOL QR engine interface specification, section
 "Weight changes"), and the test must count that window as well. The test prints
 the first step from which every later step stays within 0.90 to 1.10, and

@@ -31,7 +31,7 @@ STEP_BOUNDS = (0.90, 1.10)
 SETTLE_LIMIT = 20000
 
 # settling time after a weight write, interface specification section "Weight changes"
-WEIGHT_SETTLE = 72000
+WEIGHT_SETTLE = 76000
 
 
 async def saturated(dut, seed, weights, idle=None, ring=RING):

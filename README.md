@@ -313,14 +313,19 @@ QR engine, which is not yet released:
   known failure. After the weights 4:2:1:1 are written to 1:1:2:4, every
   step of 2,000 cycles stays within 0.90 to 1.10 only from 24,000 cycles
   after the write, against the test's limit of 20,000. The specification's
-  own measure, the share over the 20,000 cycles that start 72,000 cycles
+  own measure, the share over the 20,000 cycles that start 76,000 cycles
   after the write, is within 0.95 to 1.05 in the same run.
 - A client's debt of issue cycles saturates at 127 grants. A client whose
   aged and lone grants outrun its weight for longer is charged no more than
   that, so its share can then pass its weight.
+- The issue share is specified only while the sum of the weights of the
+  clients with work is at most 16 times the smallest of them. With a larger
+  spread (15:15:15:1, for example) the two slots of the lightest client are
+  served by the age rule more often than its weight allows, and a model of
+  the arbiter gave it 1.41 times its share. No test runs such weights.
 - The age limit of 64 cycles, which the shares need, raised the drain bound
   to 57,344 cycles per job and the settling time after a weight write to
-  72,000 cycles.
+  76,000 cycles.
 - `rec_write_with_end_c` (a job's last write completing in the cycle of its
   job end) needs a write response in the cycle after the W handshake, which
   the test memory cannot give, so it is listed as waived and that case of
