@@ -411,8 +411,9 @@ and ``make qr-share QR_SHARING_SEED=N`` runs them on seeds N to N + 3.
 Results
 ~~~~~~~
 
-The current RTL misses every one of these bounds, and the four tests are
-listed in ``dv/known_failures.txt``.
+Two of the four tests pass on the current RTL. The other two miss and are
+listed in ``dv/known_failures.txt``. Every run counted no cycle in which a
+client had a job waiting for dispatch and no free tag.
 
 .. list-table::
    :header-rows: 1
@@ -420,23 +421,21 @@ listed in ``dv/known_failures.txt``.
    * - Test
      - Ratios, client 0 to 3
    * - ``test_qr_share_equal_weights``
-     - 0.927, 0.978, 1.061, 1.034
+     - 0.989, 0.981, 1.046, 0.985
    * - ``test_qr_share_weights_8421``
-     - 0.995, 0.909, 0.931, 1.538
+     - 1.030, 0.940, 0.997, 1.006 (misses)
    * - ``test_qr_share_three_clients``
-     - 1.011, client 1 off, 0.996, 0.964, but client 0 ran out of waiting
-       jobs, so the run does not count
+     - 1.015, client 1 off, 0.982, 0.975
    * - ``test_qr_share_weight_change``
-     - every step within 0.90 to 1.10 only from 28,000 cycles after the
-       write, and 0.927, 0.982, 1.005, 1.020 over the last 20,000 cycles
+     - within 0.95 to 1.05 over the specification's window after the write,
+       but every step within 0.90 to 1.10 only from 24,000 cycles after the
+       write (misses the test's own limit of 20,000)
 
-Before the weight change the steps of 2,000 cycles already ranged from
-0.707 to 1.256 against the old weights, so the per-step bound is tighter than
-the share holds in steady state. At 8:4:2:1 the weight-1 client held 1.9
-slots on average, the two slots that a client with fewer is served first
-to, while its weight share is worth about one slot. The ring of 32 entries
-is the most the client's arena can feed, so the three-client run cannot be
-loaded further.
+At 8:4:2:1 the weight-4 client held about four slots, and in 2,616 of the
+20,000 cycles none of them had an operation ready, so its slots could not
+offer its share. Its aged and lone grants were not the cause: with every
+grant charged, the aged grants were 8.7% of all grants. The ratios of this
+section are from the runs named in the README's measured results.
 
 Changed rows
 ------------
