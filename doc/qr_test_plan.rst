@@ -433,9 +433,8 @@ client had a job waiting for dispatch and no free tag.
 
 At 8:4:2:1 the weight-4 client held about four slots, and in 2,616 of the
 20,000 cycles none of them had an operation ready, so its slots could not
-offer its share. Its aged and lone grants were not the cause: with every
-grant charged, the aged grants were 8.7% of all grants. The ratios of this
-section are from the runs named in the README's measured results.
+offer its share. The ratios of this section are from the runs named in the
+README's measured results.
 
 Changed rows
 ------------
