@@ -243,13 +243,17 @@ Every row above was measured on the current RTL.
 | --- | --- | --- | --- |
 | Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 11 of 11 tests | `make test-qr` |
 | QR-02 to QR-04, read errors in the first and second read and at every timing, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 10 of 10 tests | `make test-qr-clients` |
-| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release, write stalls, the tag limit, held record responses, write responses in the earliest cycle the test memory allows, disables at dispatch | every byte and record as the model | every byte and record as the model, 11 of 11 tests | `make test-qr-traffic` |
-| Drain of a disabled client holding 13 slots, net of memory time | 16,384 cycles per job | 876 cycles for the longest job | `make test-qr-traffic` |
-| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 21,435 cycles | `make qr-perf-batch` |
-| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,896 cycles) | 1.10 times | `make qr-latency` |
-| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles, six traffic seeds | 0.95 to 1.05 on every seed | 5 of 6 seeds within, all ratios 0.955 to 1.020 there; seed 1302 gives 1.017, 0.945, 1.005, 1.036 (a known failure, see Known issues) | `make qr-fairness` |
-| The same bound under weights 1:1:1:1 and 8:4:2:1, with three clients at 4:2:1, and after a weight change | 0.95 to 1.05 (0.90 to 1.10 in steps of 2,000 cycles after a change), carried over by the tests | every run misses, see Known issues | `make qr-share` |
-| Open records of one client while its write responses are held | 32 | 32 | `make test-qr-traffic` |
+| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release, write stalls, the tag limit, held record responses, write responses in the earliest cycle the test memory allows, disables at dispatch, one client held at its record limit while the others run, moves of landed rows against streaming read data | every byte and record as the model | every byte and record as the model, 13 of 13 tests | `make test-qr-traffic` |
+| Drain of a disabled client holding 13 slots, net of memory time | 57,344 cycles per job | 6,677 cycles for the longest job | `make test-qr-traffic` |
+| 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 19,955 cycles | `make qr-perf-batch` |
+| Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,615 cycles) | 1.07 times (2,576 cycles) | `make qr-latency` |
+| The same at weights 8:4:2 for the saturating clients and 1 for the idle client | 1.5 times idle latency (3,615 cycles) | 1.05 times (2,541 cycles) | `make qr-latency` |
+| Issue share over weight share, weights 4:2:1:1, mixed sizes, 20,000 cycles, six traffic seeds | 0.95 to 1.05 on every seed | 6 of 6 seeds within, ratios 0.952 to 1.028 | `make qr-fairness` |
+| The same bound under weights 1:1:1:1 and 8:4:2:1 and with three clients at 4:2:1 | 0.95 to 1.05 | 1:1:1:1 within (0.981 to 1.046), three clients within (0.975 to 1.015), 8:4:2:1 misses with 0.940 for the weight-4 client (a known failure) | `make qr-share` |
+| The same bound after the weights 4:2:1:1 are written to 1:1:2:4, over the 20,000 cycles that start the specification's settling time of 76,000 cycles after the write | 0.95 to 1.05 | 0.988 to 1.012 | `make qr-share` |
+| Steps of 2,000 cycles after that weight change | every step within 0.90 to 1.10 from 20,000 cycles after the write, the test's own limit | from 24,000 cycles on (a known failure) | `make qr-share` |
+| Cycles in which a client had a job waiting for dispatch and no free tag, every share run | 0 | 0 in every run and for every client | `make qr-fairness`, `make qr-share` |
+| Open records of one client while its write responses are held | 32 | 32, while the other three clients completed 16 jobs each | `make test-qr-traffic` |
 | R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
 | Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
@@ -258,7 +262,7 @@ Every row above was measured on the current RTL.
 | Mutants of `kc_qr` (30 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs of the scoreboard, R store, RAM wrapper and back substitution | every proof passes | 5 of 5 unbounded, and their 4 cover runs reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 119 of 123 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
-| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +97.7 ps (the tool's layout estimate +25 ps), 374,723 cells, 59,393 um2 | `make synth-qr` |
+| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
 
 ## Place and route
 
