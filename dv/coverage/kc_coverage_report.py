@@ -256,6 +256,8 @@ def main():
     parser.add_argument("--exclusions", default=str(Path(__file__).with_name("exclusions.txt")))
     parser.add_argument("--unreachable", default=str(Path(__file__).with_name("unreachable.txt")))
     parser.add_argument("--waived", default=str(Path(__file__).with_name("waived.txt")))
+    parser.add_argument("--qr-only", default=str(Path(__file__).with_name("qr_only.txt")),
+                        help="cover properties of shared files that only the QR parameters build")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed lines and branches")
     args = parser.parse_args()
@@ -316,10 +318,21 @@ def main():
             waived[name] = reason
     if not rtl_counts:
         failures.append("no cover properties in the coverage data, the model needs --coverage-user")
+    # a shared file's cover properties under the QR parameters are not built in kc_chol
+    qr_only = read_unreachable(args.qr_only)
+    for name in qr_only:
+        if name not in every:
+            failures.append(f"QR-only cover property {name} is in no file of rtl/")
+        elif args.block != "qr" and name in rtl_counts:
+            failures.append(f"cover property {name} is listed as QR-only but is built in {args.block}")
     for source, names in labels.items():
         for name in names:
-            if name not in rtl_counts:
-                failures.append(f"cover property {name} of {source} is not in the coverage data")
+            if name in rtl_counts:
+                continue
+            if args.block != "qr" and name in qr_only:
+                print(f"  not built in {args.block}: {name} ({qr_only[name]})")
+                continue
+            failures.append(f"cover property {name} of {source} is not in the coverage data")
     print("cover properties of the RTL:")
     for name in named:
         print(f"  {name:<40}{rtl_counts.get(name, 0):>8}")
