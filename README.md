@@ -226,7 +226,7 @@ unless a count is named.
 | Drain of a disabled client, net of memory time, factor and solve jobs | 2,048 cycles per job in a slot | factor jobs 3 cycles (606 whole), order-16 solves 263 cycles (1,358 whole) | `make test-clients` |
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Constrained-random soak, four seeds | every seed passes | 4 of 4 seeds pass, 1,038 jobs, 249 errors injected | `make soak-ci` |
-| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.1% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times | `make coverage` |
+| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times (seven properties of the shared arbiter exist only under the QR parameters) | `make coverage` |
 | Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs of `kc_chol` | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +18.7 ps (the tool's layout estimate +55 ps), 645,519 cells, 98,911 um2 | `make synth` |
@@ -261,7 +261,7 @@ Every row above was measured on the current RTL.
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Mutants of `kc_qr` (30 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs of the scoreboard, R store, RAM wrapper and back substitution | every proof passes | 5 of 5 unbounded, and their 4 cover runs reach every checked case | `make formal` |
-| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 119 of 123 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
+| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 135 of 139 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
 
 ## Place and route
