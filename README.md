@@ -259,8 +259,8 @@ Every row above was measured on the current RTL.
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
-| Mutants of `kc_qr` (30 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs of the scoreboard, R store, RAM wrapper and back substitution | every proof passes | 5 of 5 unbounded, and their 4 cover runs reach every checked case | `make formal` |
+| Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
+| Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 135 of 139 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
 
