@@ -235,7 +235,12 @@ unless a count is named.
 | Equivalence of the routed release netlist with its layout input | proved | proved, 655,752 cells, 96 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
-Every row above was measured on the current RTL.
+The simulation rows, the proofs, the mutants, coverage and `make synth` were
+measured again on the current RTL, in which the shared issue arbiter gained
+parameters for `kc_qr` that `kc_chol` leaves at their defaults. Synthesis gave
+the same cells and slack as before. The rows of `make synth DOTS=4`, `make
+equiv`, `make equiv-layout` and `make gls`, and the layouts below, come from
+the RTL before that change and were not made again.
 
 ### QR engine
 
@@ -277,7 +282,7 @@ for the clock at the external registers and follows the arrival of the clock
 at the registers inside from the floorplan on. The configuration is
 described in `syn/README.rst`.
 
-Both layouts were made from the current RTL with these constraints. The
+Both layouts were made with these constraints from the RTL before the arbiter gained its QR parameters. The
 layouts of release 1.0, made from the RTL of the release with the port
 delays taken against the clock at its port, needed about 21,900 hold buffers
 with four units and met setup at WC with +229.7 ps (four units) and +94.9 ps
