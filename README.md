@@ -288,7 +288,7 @@ delays taken against the clock at its port, needed about 21,900 hold buffers
 with four units and met setup at WC with +229.7 ps (four units) and +94.9 ps
 (eight).
 
-| Figure | Target | Four dot units (release), current RTL, virtual port clock | Eight dot units, current RTL, virtual port clock |
+| Figure | Target | Four dot units (release), virtual port clock | Eight dot units, virtual port clock |
 | --- | --- | --- | --- |
 | Setup worst slack, total negative slack, WC | no negative slack | +60.9 ps, 0 | +126.9 ps, 0 |
 | Hold worst slack, total negative slack, BC | no negative slack | +18.8 ps, 0 | +18.2 ps, 0 |
