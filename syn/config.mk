@@ -6,7 +6,7 @@ export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(file <$(RTL_DIR)/
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export VERILOG_DEFINES = -D KC_RAM_MACROS
 export SYNTH_HDL_FRONTEND = slang
-export SDC_FILE = $(DESIGN_DIR)/kc_chol.sdc
+export SDC_FILE = $(DESIGN_DIR)/kc_block.sdc
 
 # slow corner for setup, fast corner for hold
 export CORNER = WC
