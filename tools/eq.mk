@@ -22,7 +22,7 @@ EQ_RTL := $(shell sed -n 's|^\([a-z].*\.sv\)$$|rtl/\1|p' rtl/kc_chol.f) rtl/kc_a
 # the block built unit by unit, which the proof needs and the release netlist does not
 synth-units: $(EQ_UNITS_DIR)/kc_chol.v
 
-$(EQ_UNITS_DIR)/%/netlist.v: $(EQ_RTL) tools/synth_units.tcl tools/synth_setup.tcl syn/kc_chol.sdc
+$(EQ_UNITS_DIR)/%/netlist.v: $(EQ_RTL) tools/synth_units.tcl tools/synth_setup.tcl syn/kc_block.sdc
 	mkdir -p $(@D)
 	$(SYN_BIN) tools/synth_units.tcl $(@D) $* > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; exit 1; }
 	@echo "$* $$(grep '^FIGURE cells' $(@D)/synth.log)"

@@ -33,7 +33,7 @@ pnr: $(SYNTH_DIR)/kc_chol.v
 	rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects $(PNR_DIR)/figures.txt
 	mkdir -p $(PNR_RESULTS)
 	cp $(SYNTH_DIR)/kc_chol.v $(PNR_RESULTS)/1_2_yosys.v
-	cp syn/kc_chol.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	cp syn/kc_block.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	@start=$$(date +%s); \
 	  cd $(PNR_DIR) && /usr/bin/time -v -o $(PNR_DIR)/time.txt $(PNR_FLOW) $(PNR_STAGE) > $(PNR_DIR)/flow.log 2>&1; \
 	  status=$$?; end=$$(date +%s); \

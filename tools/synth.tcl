@@ -26,7 +26,7 @@ set_thread_count 4
 # Aim 10% past the clock, because the estimate counts high-fanout buffering that the netlist does not have yet.
 set_layout_estimate -figures {derate 0.10}
 
-read_sdc syn/$block.sdc
+read_sdc syn/kc_block.sdc
 synthesize -stages $out_dir/stages
 
 # results

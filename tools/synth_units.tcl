@@ -27,7 +27,7 @@ set_thread_count 2
 
 # the block's constraints name the ports of kc_chol, so a unit is built to the clock alone
 if {$top eq "kc_chol"} {
-  read_sdc syn/kc_chol.sdc
+  read_sdc syn/kc_block.sdc
   synthesize
 } else {
   synthesize -period 3000 -stages $out_dir/stages
