@@ -20,6 +20,14 @@ if {$block eq "kc_chol"} {
 }
 read_rtl -top $top -include rtl -define KC_RAM_MACROS {*}$parameters $sources
 
+# kc_qr keeps its units as modules, each built where it stands, so that the equivalence
+# proof can take every multiplier array alone; the nine lanes come out as variants
+set kept(kc_qr) {kc_rst_sync kc_regs kc_qr_sched kc_qr_dma kc_qr_seq kc_qr_gen kc_rsqrt kc_qr_rot
+                 kc_qr_rot_lane kc_qr_rstore kc_qr_back kc_qr_back_step}
+if {[info exists kept($block)]} {
+  set_keep_hierarchy -in_place $kept($block)
+}
+
 set_design_rules -same_polarity
 set_thread_count 4
 
