@@ -3,7 +3,8 @@ module kc_qr_rstore_formal
   import kc_qr_pkg::*;
 #(
     parameter bit Invariants = 1'b1,
-    parameter bit Exponent   = 1'b0
+    parameter bit Exponent   = 1'b0,
+    parameter bit Result     = 1'b0
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
@@ -372,6 +373,45 @@ module kc_qr_rstore_formal
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_valid[ExpReadAt+1] && pipe[ExpReadAt+1].op == QrExp &&
       pipe[ExpReadAt+1].slot == watch_slot_i && value_ref[0] != '0 && cols_q > 1);
+
+  // exponent result of the watched slot
+  if (Result) begin : g_result
+    logic [7:1] exp_at;
+
+    always_comb begin
+      for (int stage = 1; stage <= 7; stage++) begin
+        exp_at[stage] = pipe_valid[ExpReadAt+stage] && pipe[ExpReadAt+stage].op == QrExp &&
+            pipe[ExpReadAt+stage].slot == watch_slot_i;
+      end
+    end
+
+    kc_qr_rstore_exp_check u_check (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .exp_at_i         (exp_at),
+        .value_i          (value_ref),
+        .z_i              (z_sel_ref),
+        .half_i           (half_sel_ref),
+        .recip_all_i      (recip_all),
+        .root_i           (root_ref_q),
+        .root_sat_i       (root_sat_ref_q),
+        .group_i          (dut.exp_group_q),
+        .z_bits_i         (dut.exp_z_bits_q),
+        .half_min_i       ({dut.exp_half_min_q[3], dut.exp_half_min_q[2]}),
+        .recip_all_stage_i({dut.exp_recip_all_q[3], dut.exp_recip_all_q[2]}),
+        .max_i            ({dut.exp_max_q[4], dut.exp_max_q[3]}),
+        .z_len_i          (dut.exp_z_len_q),
+        .base_i           (dut.exp_base_q),
+        .shift_i          ({dut.exp_shift_q[6], dut.exp_shift_q[5]}),
+        .fx_i             ({dut.exp_fx_q[6], dut.exp_fx_q[5], dut.exp_fx_q[4]}),
+        .root_stage_i     ({dut.exp_root_q[5], dut.exp_root_q[4], dut.exp_root_q[3], dut.exp_root_q[2]}),
+        .root_sat_stage_i ({dut.exp_root_sat_q[6], dut.exp_root_sat_q[5], dut.exp_root_sat_q[4],
+                            dut.exp_root_sat_q[3], dut.exp_root_sat_q[2]}),
+        .root_rounded_i   (dut.exp_root_rounded_q),
+        .exp_valid_i      (exp_valid),
+        .exp_i            (exp_result)
+    );
+  end
 
   // relations that make the proof inductive
   if (Invariants) begin : g_inv
