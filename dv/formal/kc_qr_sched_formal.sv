@@ -4,18 +4,18 @@ module kc_qr_sched_formal
 #(
     parameter bit Invariants = 1'b1
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
+    input logic                             clk_i,
+    input logic                             rst_ni,
     input kc_client_cfg_t  [NumClients-1:0] cfg_i,
     input logic            [NumClients-1:0] desc_valid_i,
     input kc_qr_job_desc_t [NumClients-1:0] desc_i,
-    input logic                              job_end_valid_i,
-    input kc_qr_job_end_t                    job_end_i,
-    input logic                              wr_done_valid_i,
-    input kc_qr_wr_done_t                    wr_done_i,
-    input logic                              rec_req_ready_i,
-    input logic                              rec_ack_valid_i,
-    input kc_rec_ack_t                       rec_ack_i
+    input logic                             job_end_valid_i,
+    input kc_qr_job_end_t                   job_end_i,
+    input logic                             wr_done_valid_i,
+    input kc_qr_wr_done_t                   wr_done_i,
+    input logic                             rec_req_ready_i,
+    input logic                             rec_ack_valid_i,
+    input kc_rec_ack_t                      rec_ack_i
 );
 
   localparam int unsigned RingSize = 1 << RingIdxW;
@@ -84,16 +84,16 @@ module kc_qr_sched_formal
   // dispatch
   logic dispatch, take_slot;
   logic [ClientW-1:0] winner;
-  logic [QrTagW-1:0] new_tag;
+  logic [ QrTagW-1:0] new_tag;
 
   always_comb begin
     winner = '0;
     for (int c = 0; c < NumClients; c++) if (desc_pop[c]) winner = ClientW'(c);
   end
 
-  assign dispatch = (desc_pop != '0);
+  assign dispatch  = (desc_pop != '0);
   assign take_slot = dispatch && (desc_i[winner].pre_status == StDone);
-  assign new_tag = dut.new_tag;
+  assign new_tag   = dut.new_tag;
 
   // records
   logic release_rec;
@@ -219,7 +219,8 @@ module kc_qr_sched_formal
 
       if (dispatch) begin
         next_idx_q[winner] <= next_idx_q[winner] + RingIdxW'(1);
-        if (next_idx_q[winner] == RingIdxW'(RingSize - 1)) next_phase_q[winner] <= !next_phase_q[winner];
+        if (next_idx_q[winner] == RingIdxW'(RingSize - 1))
+          next_phase_q[winner] <= !next_phase_q[winner];
         held_q[new_tag] <= 1'b1;
       end
       pend_valid_q <= take_slot;
@@ -263,7 +264,7 @@ module kc_qr_sched_formal
     end
     if (wr_done_valid_i) begin
       written_q[wr_done_i.tag] <= 1'b1;
-      wr_err_q[wr_done_i.tag] <= wr_done_i.wr_err;
+      wr_err_q[wr_done_i.tag]  <= wr_done_i.wr_err;
     end
   end
 
@@ -338,7 +339,7 @@ module kc_qr_sched_formal
   logic [NumClients-1:0][1:0] staged;
   logic [NumClients-1:0] ring_ok, order_ok, wait_ok;
   logic [QrNumTags-1:0] tag_ok;
-  logic [NumSlots-1:0] slot_ok;
+  logic [ NumSlots-1:0] slot_ok;
   logic stage_ok, pend_ok, count_ok;
 
   always_comb begin
@@ -364,8 +365,7 @@ module kc_qr_sched_formal
     for (int c = 0; c < NumClients; c++) begin
       ring_ok[c] = (seq_of(next_phase_q[c], next_idx_q[c]) - oldest_seq[c] == open_jobs_q[c]) &&
           (open_jobs_q[c] <= OpenW'(OrderDepth)) && (OpenW'(held_count[c]) == open_jobs_q[c]) &&
-          (dut.tags_held_q[c] == held_count[c]) &&
-          (dut.u_rec.rec_open_q[c] == open_recs_q[c]) &&
+          (dut.tags_held_q[c] == held_count[c]) && (dut.u_rec.rec_open_q[c] == open_recs_q[c]) &&
           (int'(open_recs_q[c]) + int'(staged[c]) <= QrRecLimit);
     end
 
@@ -500,8 +500,8 @@ module kc_qr_sched_formal
     for (int c = 0; c < NumClients; c++) begin
       logic [ClientW-1:0] ahead;
       ahead = ClientW'(c) - dut.u_rec.u_rr.last_q - ClientW'(1);
-      if (staged[c] == '0) wait_ok[c] = (int'(wait_q[c]) + int'(ahead) <= NumClients - 1) ||
-          (wait_q[c] == '0);
+      if (staged[c] == '0)
+        wait_ok[c] = (int'(wait_q[c]) + int'(ahead) <= NumClients - 1) || (wait_q[c] == '0);
       else if (dut.u_rec.rec_valid_q && (dut.u_rec.rec_q.client == ClientW'(c)))
         wait_ok[c] = (wait_q[c] <= WaitW'(NumClients + 1));
       else wait_ok[c] = (wait_q[c] <= WaitW'(NumClients));
@@ -540,8 +540,11 @@ module kc_qr_sched_formal
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       take_slot && (new_tag == '0) && (open_jobs_q[0] != '0));
   qr_sched_slot_reuse_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      bind_valid && $past(job_end_valid_i) && (bind_job.slot == $past(job_end_i.slot)));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bind_valid && $past(
+      job_end_valid_i
+  ) && (bind_job.slot == $past(
+      job_end_i.slot
+  )));
   qr_sched_kept_slots_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_i[0] && (desc_i[0].pre_status == StDone) && (slots_of[0] != '0) &&
