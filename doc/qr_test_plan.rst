@@ -193,7 +193,14 @@ Invariants
      - Checked by
    * - Every accepted problem gets exactly one record, in ring order per
        client
-     - the environment, in every top-level test
+     - the environment, in every top-level test, ``ring_order_a`` and
+       ``rec_complete_a`` in the scheduler, and the scheduler proof
+   * - No job tag or slot is held by two jobs at once, and while an enabled
+       client holds no slot, two slots are kept for the clients that hold
+       none
+     - ``dispatch_tag_free_a``, ``dispatch_slot_open_a``,
+       ``slot_ownership_a`` and ``kept_slots_a`` in the scheduler, and the
+       scheduler proof
    * - No rotation issues before the R row it reads is written
      - ``board_issue_not_busy_a`` and ``board_wb_busy_a`` in the sequencer,
        the rotation array's assertions on its context and R-row writes, and
@@ -562,9 +569,12 @@ Formal proofs
 -------------
 
 ``make formal`` proves the scoreboard ``kc_qr_seq_board``, the RAM wrapper
-``kc_ram_1r1w``, the R store ``kc_qr_rstore`` and the back-substitution unit
-``kc_qr_back`` without a bound, by induction. Each proof plays the unit's
-neighbours at their fixed offsets and checks the unit against its own record
-of what was issued and written. The properties, the environment of each
+``kc_ram_1r1w``, the R store ``kc_qr_rstore``, the back-substitution unit
+``kc_qr_back`` and the scheduler ``kc_qr_sched`` without a bound, by
+induction. Each proof plays the unit's neighbours by their interface rules,
+at their fixed offsets where they have them, and checks the unit against its
+own record of what was issued, written, dispatched and ended. The scheduler
+is proved with 4 slots, 10 tags and rings of 8 entries, on copies of the
+packages made for the proof. The properties, the environment of each
 proof and its limits are given in the document "Formal proofs", section
 "QR engine".
