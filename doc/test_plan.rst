@@ -28,7 +28,10 @@ Python environment in ``dv/tests/kc_env.py`` contains the following parts.
        that stalls about 30 % of cycles. When several responses are due, the
        memory picks one ID at random for each R beat and each B response,
        so read bursts of different IDs interleave and write responses of
-       different IDs overtake each other. Each ID stays in order.
+       different IDs overtake each other. Each ID stays in order. A test
+       can have the memory drive B itself, which presents a response in the
+       cycle after the handshake that completed its write, one cycle earlier
+       than the channel source can.
    * - Register port
      - The cocotbext-apb host drives the accesses. A separate monitor samples
        ``pslverr`` and ``prdata`` in the completing cycle, and both are compared
@@ -108,6 +111,9 @@ The following checks are made in every test.
   and 1 + c for records.
 * A record is written with all strobes set, inside its own ring, and only
   after every data write of its job has had its response.
+* A write response comes in a later cycle than both the AW handshake and the
+  W handshake of the last beat of its write. The nth last beat on W belongs
+  to the nth AW handshake.
 * Valid and payload are held on AW and AR until ready.
 * While ``rst_ni`` is low, ``pready_o``, the AXI valid and ready outputs and
   ``irq_o`` are low.

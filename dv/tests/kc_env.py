@@ -109,6 +109,9 @@ class AxiMemory:
         self.b_latency = LATENCY
         self.b_due = {}
         self.b_holds = {}
+
+        # responses in the cycle after the handshake that completes a write
+        self.respond_next_cycle = False
         self.tasks = []
         self.start()
 
@@ -162,6 +165,7 @@ class AxiMemory:
         self.b_jitter = 0
         self.b_latency = LATENCY
         self.b_holds = {}
+        self.respond_next_cycle = False
 
     def _write_response(self, awid, address):
         response = self.write_errors.get(address, 0)
@@ -268,7 +272,26 @@ class AxiMemory:
             entry = self._pick(due, lambda e: e[1])
             active.remove(entry)
             _, awid, response = entry
-            await self.b.send(AxiBTransaction(bid=awid, bresp=response))
+            if self.respond_next_cycle:
+                await self._present_response(awid, response)
+            else:
+                await self.b.send(AxiBTransaction(bid=awid, bresp=response))
+
+    async def _present_response(self, awid, response):
+        """B driven from the edge at which the response fell due, a cycle before the channel source would."""
+
+        # a response the source still holds goes first
+        if not self.b.idle():
+            await self.b.wait()
+        bus = self.b.bus
+        bus.bid.value = awid
+        bus.bresp.value = response
+        bus.bvalid.value = 1
+        while True:
+            await RisingEdge(self.clock)
+            if value_of(self.dut.rst_ni) != 1 or value_of(bus.bready) == 1:
+                break
+        bus.bvalid.value = 0
 
     async def _read_loop(self):
         while True:
@@ -319,6 +342,9 @@ class BusMonitor:
         self.reads = {}
         self.writes = deque()
         self.write_count = 0
+        self.aw_count = 0
+        self.w_count = 0
+        self.w_last_cycles = {}
         self.held_aw = None
         self.held_ar = None
         self.open_burst = None
@@ -360,6 +386,7 @@ class BusMonitor:
             self._sample_aw()
             self._sample_ar()
             self._sample_r()
+            self._sample_w()
             self._sample_b()
 
     def _sample_aw(self):
@@ -390,7 +417,8 @@ class BusMonitor:
         self.write_count += 1
         if self.write_count > MAX_WRITES:
             self.env.error(f"{self.write_count} writes outstanding")
-        self.writes.append((awid, address))
+        self.writes.append((awid, address, self.aw_count, cycle_now()))
+        self.aw_count += 1
         self.note("aw", awid, address)
         if client_of_id(awid) is not None:
             self.record_writes[address] = self.record_writes.get(address, 0) + 1
@@ -448,12 +476,18 @@ class BusMonitor:
             else:
                 self.open_burst = rid
 
+    def _sample_w(self):
+        dut = self.dut
+        if value_of(dut.m_axi_wvalid) and value_of(dut.m_axi_wready) and value_of(dut.m_axi_wlast):
+            self.w_last_cycles[self.w_count] = cycle_now()
+            self.w_count += 1
+
     def _sample_b(self):
         dut = self.dut
         if not (value_of(dut.m_axi_bvalid) and value_of(dut.m_axi_bready)):
             return
         bid = value_of(dut.m_axi_bid)
-        for index, (awid, address) in enumerate(self.writes):
+        for index, (awid, address, burst, aw_cycle) in enumerate(self.writes):
             if awid == bid:
                 del self.writes[index]
                 break
@@ -461,12 +495,21 @@ class BusMonitor:
             self.env.error(f"write response on id {bid} with no write outstanding")
             return
         self.write_count -= 1
+
+        # AXI4 wants both the AW and the last W handshake of a burst before its response,
+        # and W follows the order of AW, so the nth last beat closes the nth burst
+        now = cycle_now()
+        w_cycle = self.w_last_cycles.pop(burst, None)
+        if aw_cycle >= now:
+            self.env.error(f"write 0x{address:08x}: response on id {bid} in the cycle of its AW handshake")
+        if w_cycle is None or w_cycle >= now:
+            self.env.error(f"write 0x{address:08x}: response on id {bid} before the W handshake of its last beat")
         self.note("b", bid, address, value_of(dut.m_axi_bresp))
         if client_of_id(bid) is not None:
             self.record_responses[address] = self.record_responses.get(address, 0) + 1
 
     def outstanding_writes(self, start, end):
-        return [a for i, a in self.writes if i == 0 and start <= a < end]
+        return [address for awid, address, _, _ in self.writes if awid == 0 and start <= address < end]
 
 
 class RegisterPort:
