@@ -59,6 +59,7 @@ Top-level suites
        ``test_qr_traffic_halts``, ``test_qr_traffic_slot_reuse``,
        ``test_qr_traffic_write_stall``, ``test_qr_traffic_tag_limit``,
        ``test_qr_traffic_record_limit``, ``test_qr_traffic_fast_responses``,
+       ``test_qr_traffic_next_cycle_responses``,
        ``test_qr_traffic_disable_at_dispatch``, ``test_qr_traffic_landing_skid``,
        ``test_qr_traffic_held_client``
 
@@ -182,6 +183,12 @@ Corner cases
    * - A disable swept over the dispatch of a job, and disables while jobs
        dispatch back to back
      - ``test_qr_traffic_disable_at_dispatch``
+   * - Write responses as early as AXI allows, in the cycle after the later
+       of the AW and last W handshakes, so that a job's last write completes
+       in the cycle of its job end
+     - ``test_qr_traffic_next_cycle_responses``, which fails unless at least
+       one job end meets that completion, and the cover property
+       ``rec_write_with_end_c`` in the coverage run
 
 Invariants
 ----------
@@ -535,9 +542,12 @@ to six cycles after the job end, as the argument says.
 
 The same argument shows that ``rec_write_with_end_c`` (the completion in the
 cycle of the job end) needs a response in the cycle after the W handshake.
-That is legal, but the test memory answers two cycles after it at the
-earliest, so the property is listed in ``dv/coverage/waived.txt`` as not
-reached, and the same-cycle case of the record logic is not exercised.
+The test memory's own B driver, which a test can switch on, gives exactly
+that response, and ``test_qr_traffic_next_cycle_responses`` uses it to reach
+the property. The completion then meets the job end only when AW and W of
+the job's last write are taken in their first cycle and its response waits
+behind no other, so the test counts these meetings on the ports of
+``kc_qr_sched_rec`` and fails without one.
 
 
 magnitude M of the returned values. Because ``rnd_q`` rounds half up

@@ -10,7 +10,7 @@ test-qr-traffic: venv
 
 # one test of the module in a folder of its own, for example make test-qr-traffic-landing-skid
 QR_TRAFFIC_TESTS = mixed weight-change disable-drain read-error halts slot-reuse write-stall tag-limit \
-	record-limit fast-responses disable-at-dispatch held-client landing-skid
+	record-limit fast-responses next-cycle-responses disable-at-dispatch held-client landing-skid
 QR_TRAFFIC_RUNS = $(addprefix test-qr-traffic-,$(QR_TRAFFIC_TESTS))
 
 .PHONY: $(QR_TRAFFIC_RUNS)

@@ -653,6 +653,54 @@ async def test_qr_traffic_fast_responses(dut):
     await finish(env, probe, clients, "fast responses")
 
 
+class WriteEnds:
+    """Cycles in which a job's last data write completes in the cycle of its job end."""
+
+    def __init__(self, env):
+        self.env = env
+        record = env.dut.u_kc_qr.u_sched.u_rec
+        self.end_valid = record.job_end_valid_i
+        self.end_tag = record.job_end_tag_i
+        self.done_valid = record.wr_done_valid_i
+        self.done = record.wr_done_i
+        self.ends = 0
+        self.together = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if value_of(self.end_valid) != 1:
+                continue
+            self.ends += 1
+
+            # kc_qr_wr_done_t holds the tag above the error bit
+            if value_of(self.done_valid) == 1 and (value_of(self.done) or 0) >> 1 == value_of(self.end_tag):
+                self.together += 1
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_qr_traffic_next_cycle_responses(dut):
+    env, rng, clients, probe = await traffic(dut, 1783, 4, ring_size=32)
+    write_ends = WriteEnds(env)
+
+    # a subordinate that answers a write in the cycle after its last handshake, so the completion can meet the job end
+    env.memory.b_latency = 0
+    env.memory.respond_next_cycle = True
+    runs = [cocotb.start_soon(run_batch(env, client, good_tasks(rng, 16, 0x1A00 + 0x100 * client.index, rows=(1, 9)),
+                                        STALL_BUDGET)) for client in clients]
+    for run in runs:
+        await run
+    env.memory.clear_rules()
+
+    env.log.info(f"next cycle responses: {write_ends.together} of {write_ends.ends} job ends met the completion "
+                 f"of the job's last write")
+    env.check(write_ends.together > 0, f"next cycle responses: none of {write_ends.ends} job ends met the "
+              f"completion of the job's last write")
+    env.check(all(len(c.results) == 16 for c in clients), "next cycle responses: records missing")
+    await finish(env, probe, clients, "next cycle responses")
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def test_qr_traffic_disable_at_dispatch(dut):
     env, rng, clients, probe = await traffic(dut, 1801, 2)

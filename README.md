@@ -266,7 +266,7 @@ the RTL before that change and were not made again.
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
-| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 135 of 139 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
+| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
 
 ## Place and route
@@ -335,10 +335,6 @@ QR engine, which is not yet released:
 - The age limit of 64 cycles, which the shares need, raised the drain bound
   to 57,344 cycles per job and the settling time after a weight write to
   76,000 cycles.
-- `rec_write_with_end_c` (a job's last write completing in the cycle of its
-  job end) needs a write response in the cycle after the W handshake, which
-  the test memory cannot give, so it is listed as waived and that case of
-  the record logic is not exercised.
 - The formal proofs do not cover the arithmetic of the R store's exponent
   choice, whose induction did not finish, and take the back-substitution
   products as free values.
