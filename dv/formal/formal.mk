@@ -6,7 +6,7 @@ FORMAL_PROOFS := kc_fifo.depth4 kc_fifo.depth3 kc_seq_fifo2 kc_seq_arb.prove kc_
   kc_seq.bmc kc_seq.prove kc_seq.prove_d4 kc_seq.prove_d2 kc_seq.prove_d1 \
   kc_qr_seq_board.prove kc_qr_seq_board.cover kc_ram_1r1w.prove kc_ram_1r1w.cover \
   kc_qr_rstore.rows kc_qr_rstore.exponent kc_qr_rstore.cover kc_qr_back.prove kc_qr_back.cover \
-  kc_qr_rstore.result kc_qr_rstore_exp.prove kc_qr_rstore_exp.cover kc_qr_sched.prove kc_qr_sched.cover
+  kc_qr_rstore.outcome kc_qr_rstore_exp.prove kc_qr_rstore_exp.cover kc_qr_sched.prove kc_qr_sched.cover
 
 # the scheduler's unbounded proof runs on a copy of the package with fewer tags and frames
 FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/kc_pkg.sv

@@ -1,7 +1,7 @@
 [tasks]
 rows
 exponent
-result
+outcome
 cover
 
 [options]
@@ -9,8 +9,8 @@ rows: mode prove
 rows: depth 2
 exponent: mode prove
 exponent: depth 2
-result: mode prove
-result: depth 2
+outcome: mode prove
+outcome: depth 2
 cover: mode cover
 cover: depth 48
 
@@ -20,7 +20,7 @@ smtbmc bitwuzla
 [script]
 rows: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_ram_1r1w.sv kc_qr_rstore.sv kc_qr_rstore_formal.sv --top kc_qr_rstore_formal
 exponent: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_ram_1r1w.sv kc_qr_rstore.sv kc_qr_rstore_formal.sv --top kc_qr_rstore_formal -G Exponent=1
-result: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_ram_1r1w.sv kc_qr_rstore.sv kc_qr_rstore_exp_check.sv kc_qr_rstore_formal.sv --top kc_qr_rstore_formal -G Exponent=1 -G Result=1
+outcome: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_ram_1r1w.sv kc_qr_rstore.sv kc_qr_rstore_exp_check.sv kc_qr_rstore_formal.sv --top kc_qr_rstore_formal -G Exponent=1 -G Result=1
 cover: read_slang kc_pkg.sv kc_qr_pkg.sv kc_qr_pipe.sv kc_ram_1r1w.sv kc_qr_rstore.sv kc_qr_rstore_formal.sv --top kc_qr_rstore_formal -G Invariants=0 -G Exponent=1
 prep -top kc_qr_rstore_formal
 

@@ -12,7 +12,7 @@ faults=(
   "no_carry_reset|kc_qr_rstore_exp.sby|bmc|s/exp_shift_q\[5\] <= exp_base_q + QrOutExpW'(max_carry);/exp_shift_q[5] <= exp_base_q;/"
   "round_full_unit|kc_qr_rstore_exp.sby|bmc|s/(QrElemW + 1)'(1) << (shift - QrOutExpW'(1));/(QrElemW + 1)'(1) << shift;/"
   "z_first_row|kc_qr_rstore_exp.sby|bmc|s/bit_length(QrLengthInW'(exp_z_bits_q))/bit_length(QrLengthInW'(exp_z_q[0]))/"
-  "group_dropped|kc_qr_rstore.sby|result|s/max3(exp_group_q\[0\], exp_group_q\[1\], exp_group_q\[2\])/max3(exp_group_q[0], exp_group_q[1], exp_group_q[1])/"
+  "group_dropped|kc_qr_rstore.sby|outcome|s/max3(exp_group_q\[0\], exp_group_q\[1\], exp_group_q\[2\])/max3(exp_group_q[0], exp_group_q[1], exp_group_q[1])/"
 )
 
 status=0
