@@ -2,16 +2,18 @@ from collections import Counter
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, MEM_BASE, MEM_SIZE, Client, Env, client_of_id, run_batch
+from kc_env import BEAT, MEM_BASE, MEM_SIZE, Client, Env, client_of_id, run_batch, value_of
 
 WINDOW_BYTES = MEM_SIZE // km.NUM_CLIENTS
 RING_BYTES = 0x400
 STALL_BUDGET = 20000
 DESC_READ = "descriptor"
 DATA_READ = "data"
+RESET_LOW = ("s_apb_pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq")
 
 
 def window_of(client):
@@ -346,6 +348,51 @@ def check_outputs(env, job, label):
         seen = [int(v) for v in qm.unpack_rows(env.memory.read(desc.x_addr, BEAT), 1, desc.cols)[0][0]]
         if seen != problem.x_out:
             env.error(f"{label}: x = {seen}, expected {problem.x_out}")
+
+
+def register_map():
+    addresses = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
+    return addresses + [km.client_address(c, o) for c in range(km.NUM_CLIENTS) for o in km.CLIENT_REGISTERS.values()]
+
+
+async def compare_registers(env, label):
+    for address in register_map():
+        await env.read_reg(address, label=label)
+    env.check_irq(label)
+
+
+async def reset_in_traffic(env, clients, address, value):
+    """Reset with the clients' jobs in flight, and a privileged APB write of value to address in the first cycle."""
+    dut = env.dut
+
+    # outputs of unfinished jobs and the rings may hold anything after the reset
+    free = np.ones(MEM_SIZE, dtype=bool)
+    for client in clients:
+        free[client.ring.base - MEM_BASE : client.ring.base - MEM_BASE + 32 * client.ring.size] = False
+        for _, _, _, job in client.pending:
+            for low in job.beats:
+                free[low - MEM_BASE : low - MEM_BASE + 32] = False
+    await env.reset_in_traffic(lambda: env.regs.start_write(address, value, privileged=True))
+    env.forbidden = []
+
+    # nothing may accept a transfer until the synchronizer releases
+    for edge in (1, 2):
+        await RisingEdge(dut.clk)
+        high = [name for name in RESET_LOW if value_of(getattr(dut, name)) != 0]
+        env.check(not high, f"{high} high on edge {edge} after rst_ni rose")
+    error, _ = await env.regs.finish()
+    env.check(not error, "APB write in the first cycle after reset refused")
+    env.model.write(address, value, privileged=True)
+    await ClockCycles(dut.clk, 2)
+    await compare_registers(env, "after reset: ")
+
+    seen = np.frombuffer(bytes(env.memory.data), dtype=np.uint8)
+    expected = np.frombuffer(bytes(env.expected), dtype=np.uint8)
+    changed = np.nonzero((seen != expected) & free)[0]
+    env.check(len(changed) == 0, f"reset: {len(changed)} bytes changed outside unfinished outputs, "
+              f"first at {[hex(MEM_BASE + int(o)) for o in changed[:4]]}")
+    env.accept_memory()
+    env.job_ranges.clear()
 
 
 async def start_env(dut, seed):

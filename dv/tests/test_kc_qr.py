@@ -1,26 +1,14 @@
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
 
 import kc_model as km
 import kc_qr_model as qm
-from kc_env import MEM_BASE, MEM_SIZE, value_of
-from kc_qr_env import (STALL_BUDGET, QrClient, Task, conclude, random_problem, records, returned_r, run_batch,
-                       run_together, setup, start_clients, start_env)
+from kc_env import MEM_BASE, MEM_SIZE
+from kc_qr_env import (STALL_BUDGET, QrClient, Task, compare_registers, conclude, random_problem, records,
+                       register_map, reset_in_traffic, returned_r, run_batch, run_together, setup, start_clients,
+                       start_env)
 
 ROW_SWEEP = (8, 9, 16, 17, 63, 64)
-RESET_LOW = ("s_apb_pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq")
-
-
-def register_map():
-    addresses = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
-    return addresses + [km.client_address(c, o) for c in range(km.NUM_CLIENTS) for o in km.CLIENT_REGISTERS.values()]
-
-
-async def compare_registers(env, label):
-    for address in register_map():
-        await env.read_reg(address, label=label)
-    env.check_irq(label)
 
 
 def expect_status(env, client, expected, label):
@@ -290,35 +278,7 @@ async def test_qr_reset_in_traffic(dut):
         await client.ring_doorbell()
     await clients[0].collect(STALL_BUDGET, keep=len(clients[0].pending) - 3)
 
-    # outputs of unfinished jobs and the rings may hold anything after the reset
-    free = np.ones(MEM_SIZE, dtype=bool)
-    for client in clients:
-        free[client.ring.base - MEM_BASE : client.ring.base - MEM_BASE + 32 * client.ring.size] = False
-        for _, _, _, job in client.pending:
-            for low in job.beats:
-                free[low - MEM_BASE : low - MEM_BASE + 32] = False
-    window = (MEM_BASE, MEM_BASE + MEM_SIZE)
-    await env.reset_in_traffic(lambda: env.regs.start_write(km.client_address(2, km.WIN_LIMIT), window[1], privileged=True))
-    env.forbidden = []
-
-    # nothing may accept a transfer until the synchronizer releases
-    for edge in (1, 2):
-        await RisingEdge(dut.clk)
-        high = [name for name in RESET_LOW if value_of(getattr(dut, name)) != 0]
-        env.check(not high, f"{high} high on edge {edge} after rst_ni rose")
-    error, _ = await env.regs.finish()
-    env.check(not error, "APB write in the first cycle after reset refused")
-    env.model.write(km.client_address(2, km.WIN_LIMIT), window[1], privileged=True)
-    await ClockCycles(dut.clk, 2)
-    await compare_registers(env, "after reset: ")
-
-    seen = np.frombuffer(bytes(env.memory.data), dtype=np.uint8)
-    expected = np.frombuffer(bytes(env.expected), dtype=np.uint8)
-    changed = np.nonzero((seen != expected) & free)[0]
-    env.check(len(changed) == 0, f"reset: {len(changed)} bytes changed outside unfinished outputs, "
-              f"first at {[hex(MEM_BASE + int(o)) for o in changed[:4]]}")
-    env.accept_memory()
-    env.job_ranges.clear()
+    await reset_in_traffic(env, clients, km.client_address(2, km.WIN_LIMIT), MEM_BASE + MEM_SIZE)
 
     # a clean batch on fresh rings
     clients = await start_clients(env, 2)
