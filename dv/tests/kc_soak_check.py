@@ -7,25 +7,53 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 KNOWN = Path(__file__).resolve().parents[1] / "known_failures.txt"
-SOAK_LINE = re.compile(r"SOAK seed=(\d+) jobs=(\d+) discarded=(\d+) clients=(\d+) errors=(\d+) "
-                       r"outcome=(\w+) cycles=(\d+) detail=(\S*)")
+SOAK_LINE = re.compile(r"SOAK (seed=\d+ .*outcome=\w+ .*)$")
+FIELD = re.compile(r"(\w+)=(\S*)")
+
+
+class Block:
+    """What a block's SOAK line shows per seed, what the total sums, and its known-failure names."""
+
+    def __init__(self, known_prefix, layout, totals):
+        self.known_prefix = known_prefix
+        self.layout = layout
+        self.totals = totals
+
+    def figures(self, fields):
+        return self.layout.format(**fields) if fields else self.layout.format_map(Unknown())
+
+
+class Unknown(dict):
+    def __missing__(self, key):
+        return "?"
+
+
+BLOCKS = {
+    "chol": Block("soak_seed_", "jobs {jobs:>4} (+{discarded} dropped)  clients {clients}  errors {errors:>3}  "
+                  "cycles {cycles:>7}", ("jobs", "discarded", "errors", "cycles")),
+    "qr": Block("soak_qr_seed_", "jobs {jobs:>4}  records {records:>4} (+{discarded} dropped)  errors read {read:>2} "
+                "write {write:>2} bad {bad_desc:>2} window {window:>2} desc_halt {desc_halt} record_halt "
+                "{record_halt}  disables {disables:>2}  resets {resets}  weights {weights:>3}  cycles {cycles:>7}",
+                ("jobs", "records", "discarded", "read", "write", "bad_desc", "window", "desc_halt", "record_halt",
+                 "disables", "resets", "weights", "cycles")),
+}
 # the simulator reports a failed assertion as "ERROR: file:line: ..." followed by its scope
 ASSERTION = re.compile(r"^ERROR: (\S+:\d+): (.*)$")
 SCOPE = re.compile(r"Scope: (\S+)")
 
 
-def known_seeds():
+def known_seeds(block):
     seeds = {}
     if KNOWN.exists():
         for line in KNOWN.read_text().splitlines():
             name, _, reason = line.partition("#")
-            match = re.fullmatch(r"soak_seed_(\d+)", name.strip())
+            match = re.fullmatch(re.escape(block.known_prefix) + r"(\d+)", name.strip())
             if match:
                 seeds[int(match.group(1))] = reason.strip()
     return seeds
 
 
-def judge(folder, seed):
+def judge(block, folder, seed):
     log_path = folder / "sim.log"
     text = log_path.read_text(errors="replace") if log_path.exists() else ""
     lines = text.splitlines()
@@ -63,39 +91,45 @@ def judge(folder, seed):
     elif status != "0":
         reasons.append(f"simulator exit status {status}")
 
-    summary = SOAK_LINE.search(text)
+    summary = next(filter(None, (SOAK_LINE.search(line) for line in lines)), None)
+    fields = dict(FIELD.findall(summary.group(1))) if summary else {}
+    try:
+        figures = block.figures(fields)
+    except (KeyError, ValueError):
+        reasons.append("SOAK line without the block's figures")
+        figures = block.figures({})
+    detail = fields.get("detail", "")
     if summary is None:
         reasons.append("no SOAK line in sim.log")
-        figures = "jobs ? clients ? errors ? cycles ?"
-        detail = ""
-    else:
-        _, jobs, discarded, clients, errors, outcome, cycles, detail = summary.groups()
-        figures = (f"jobs {jobs:>4} (+{discarded} dropped)  clients {clients}  errors {errors:>3}  "
-                   f"cycles {cycles:>7}")
-        if outcome != "pass":
-            reasons.append(f"test outcome {outcome}")
+    elif fields.get("outcome") != "pass":
+        reasons.append(f"test outcome {fields.get('outcome')}")
     first_error = next((l.strip() for l in lines if " ERROR " in l and "cocotb" in l), "")
 
     verdict = "PASS" if not reasons else "FAIL"
     line = f"seed {seed:>4}  {figures}  outcome {verdict}"
     if reasons:
         line += "  (" + "; ".join(reasons) + ")"
-    (folder / "outcome.txt").write_text(f"{line}\n{detail}\n{first_error}\n")
+    totals = " ".join(f"{name}={fields.get(name, '?')}" for name in block.totals)
+    (folder / "outcome.txt").write_text(f"{line}\n{detail}\n{first_error}\n{totals}\n")
     return line
 
 
-def summary(base, seeds):
-    known = known_seeds()
+def summary(block, base, seeds):
+    known = known_seeds(block)
     failed = []
     excused = []
+    sums = dict.fromkeys(block.totals, 0)
     for seed in seeds:
         path = base / f"seed_{seed}" / "outcome.txt"
         if not path.exists():
             print(f"seed {seed:>4}  no outcome, the run did not finish")
             failed.append(seed)
             continue
-        line, detail, first_error = (path.read_text().splitlines() + ["", ""])[:3]
+        line, detail, first_error, totals = (path.read_text().splitlines() + ["", "", ""])[:4]
         print(line)
+        for name, value in FIELD.findall(totals):
+            if value.isdigit():
+                sums[name] += int(value)
         if "outcome PASS" in line:
             if seed in known:
                 print("           listed as a known failure but passes")
@@ -108,6 +142,7 @@ def summary(base, seeds):
         else:
             failed.append(seed)
     passed = len(seeds) - len(failed) - len(excused)
+    print("total  " + "  ".join(f"{name} {value}" for name, value in sums.items()))
     print(f"soak: {len(seeds)} seeds, {passed} passed, {len(excused)} known failures, {len(failed)} failed")
     return 1 if failed else 0
 
@@ -115,12 +150,14 @@ def summary(base, seeds):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--summary", action="store_true", help="summarize the seeds below the folder")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="chol", help="the block whose soak ran")
     parser.add_argument("folder", type=Path)
     parser.add_argument("seeds", type=int, nargs="+")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
     if args.summary:
-        return summary(args.folder, args.seeds)
-    print(judge(args.folder, args.seeds[0]))
+        return summary(block, args.folder, args.seeds)
+    print(judge(block, args.folder, args.seeds[0]))
     return 0
 
 

@@ -1,11 +1,10 @@
 import numpy as np
 
 import kc_model as km
+import kc_soak as soak
 import kc_stimulus as st
 from kc_env import BEAT, JOB_STRIDE, MEM_BASE, RING_AREA
-
-SLVERR = 2
-DECERR = 3
+from kc_soak import DECERR, SLVERR, Plan
 
 # window layout of one client
 JOB_SLOTS = 56
@@ -42,29 +41,8 @@ RANDOM_FLAVORS = [
 EPS_FLAVORS = (EPS_AT, EPS_ABOVE, EPS_NEAR)
 
 
-class Plan:
-    def __init__(self, flavor, response=None):
-        self.flavor = flavor
-        self.response = response
-
-
 def plan_jobs(rng, clients, jobs_per_client):
-    """Job plans per client, with every required flavor placed on a random client."""
-    names = [name for name, _ in RANDOM_FLAVORS]
-    weights = np.array([w for _, w in RANDOM_FLAVORS], dtype=float)
-    plans = []
-    for _ in range(clients):
-        picks = rng.choice(len(names), jobs_per_client, p=weights / weights.sum())
-        plans.append([Plan(names[i], None) for i in picks])
-    for flavor, response in REQUIRED_FLAVORS:
-        stream = plans[int(rng.integers(0, clients))]
-        position = int(rng.integers(0, len(stream)))
-        stream[position] = Plan(flavor, response)
-    for stream in plans:
-        for plan in stream:
-            if plan.response is None and plan.flavor in (READ_A, READ_B, WRITE_DATA):
-                plan.response = SLVERR if rng.integers(0, 2) else DECERR
-    return plans
+    return soak.plan_jobs(rng, clients, jobs_per_client, RANDOM_FLAVORS, REQUIRED_FLAVORS, (READ_A, READ_B, WRITE_DATA))
 
 
 def window_of(client):

@@ -1,5 +1,4 @@
 import os
-from collections import deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
@@ -7,6 +6,7 @@ from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
 import kc_model as km
 import kc_soak_stimulus as ss
 import kc_stimulus as st
+from kc_soak import SoakEpisodes, check_rules, missing_stimulus, plan_episodes, retire_all, reweigh
 from kc_env import BEAT, CLOCK_NS, MEM_BASE, RING_AREA, Client, Env, cycle_now, pause_pattern
 
 SEED = int(os.environ.get("KC_SOAK_SEED", "1"))
@@ -15,7 +15,6 @@ WATCHDOG = int(os.environ.get("KC_SOAK_CYCLES", str(40000 + 2500 * JOBS)))
 CLIENTS = range(km.NUM_CLIENTS)
 GLOBAL_REGISTERS = [km.REG_ID, km.REG_INSTANCE, km.REG_CONFIG, km.REG_IRQ_SUMMARY]
 STALL = 8000
-HALTED = 4
 RING_SIZES = (5, 8, 12, 16, 24, 32)
 EPSILONS = [256 * v for v in range(0, 17)]
 
@@ -110,28 +109,16 @@ class SoakEnv(Env):
                 return
 
 
-class SoakClient:
+class SoakClient(SoakEpisodes):
     def __init__(self, env, index, rng, plans, episodes, size, epsilon):
-        self.env = env
-        self.index = index
-        self.rng = rng
-        self.plans = deque(plans)
+        super().__init__(env, index, rng, plans, STALL)
         self.episodes = episodes
         base, limit = ss.window_of(index)
         self.client = Client(env, index, base, size, win_base=base, win_limit=limit, epsilon=epsilon)
         self.allocator = ss.allocator_of(index)
         self.slot_jobs = {}
-        self.tag = 0
-        self.posted = 0
-        self.retired = 0
-        self.discarded = 0
-        self.done = False
 
     # job construction
-
-    def next_tag(self):
-        self.tag += 1
-        return (self.index << 12) | (self.tag & 0xFFF)
 
     def build(self, plan):
         """Descriptor, post flags, matrix and error rules of one plan."""
@@ -247,10 +234,6 @@ class SoakClient:
             return await self.collect(keep=keep)
         return True
 
-    def batch_size(self):
-        room = self.client.free_entries()
-        return min(room, int(self.rng.integers(1, 13)))
-
     async def post_batch(self, allow_eps=True, count=None):
         plans = self.take_plans(count if count is not None else self.batch_size(), allow_eps)
         client = self.client
@@ -260,12 +243,6 @@ class SoakClient:
                 await client.ring_doorbell()
         await client.ring_doorbell()
         return len(plans)
-
-    async def collect(self, keep=0):
-        before = len(self.client.results)
-        ok = await self.client.collect(STALL, keep)
-        self.retired += len(self.client.results) - before
-        return ok
 
     # epsilon
 
@@ -291,16 +268,6 @@ class SoakClient:
         return False
 
     # drain, discard and enable
-
-    async def drain(self, label):
-        env = self.env
-        if await env.wait_drained(self.index, budget=3 * STALL):
-            env.model.became_drained(self.index)
-        before = len(self.client.results)
-        head = await self.client.sync_head()
-        self.retired += len(self.client.results) - before
-        self.check_untouched(label)
-        return head
 
     def check_untouched(self, label):
         env = self.env
@@ -345,26 +312,13 @@ class SoakClient:
         await client.resize(int(self.rng.choice(RING_SIZES)))
         env.count("ring_reconfigured")
 
-    async def recover(self, label):
-        env = self.env
-        c = self.index
-        for offset in km.CLIENT_REGISTERS.values():
-            await env.read_reg(km.client_address(c, offset), label=f"client {c} {label}: ")
-        await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+    async def before_enable(self):
         if self.rng.integers(0, 2):
             await self.change_epsilon()
-        if self.rng.integers(0, 3) == 0 or not env.tally.get("ring_reconfigured"):
+        if self.rng.integers(0, 3) == 0 or not self.env.tally.get("ring_reconfigured"):
             await self.reconfigure()
-        await self.client.enable()
-        for offset in (km.STATUS, km.FAIL_INDEX, km.HEAD):
-            await env.read_reg(km.client_address(c, offset), label=f"client {c} enabled after {label}: ")
 
     # episodes
-
-    async def plain(self, _):
-        await self.post_batch()
-        pending = len(self.client.pending)
-        return await self.collect(keep=int(self.rng.integers(0, pending // 2 + 1)))
 
     async def epsilon(self, _):
         await self.post_batch(allow_eps=False)
@@ -372,98 +326,6 @@ class SoakClient:
         if self.client.pending and await self.change_epsilon():
             self.env.count("epsilon_change_in_flight")
         return await self.collect(keep=int(self.rng.integers(0, 3)))
-
-    async def disable(self, _):
-        env = self.env
-        await self.post_batch(count=max(self.batch_size(), min(6, self.client.free_entries())))
-        await ClockCycles(env.dut.clk, int(self.rng.integers(0, 800)))
-        await env.client_write(self.index, km.CTRL, 0)
-        env.count("disable")
-        head = await self.drain("disable")
-        await ClockCycles(env.dut.clk, 100)
-        again = await self.client.sync_head()
-        env.check(again == head, f"client {self.index}: HEAD moved from {head} to {again} while drained")
-        await self.recover("drained")
-        return await self.collect(keep=int(self.rng.integers(0, 3)))
-
-    async def desc_halt(self, response):
-        env = self.env
-        client = self.client
-        response = response or (ss.SLVERR if self.rng.integers(0, 2) else ss.DECERR)
-        await self.make_room(2)
-        plans = self.take_plans(max(2, self.batch_size()))
-        if not plans:
-            return True
-        victim = int(self.rng.integers(0, len(plans)))
-        for position, plan in enumerate(plans):
-            if position == victim:
-                entry = client.ring.entry_address(client.ring.fetch)
-                rule = env.memory.fail_reads(entry, entry + BEAT, response, bool(self.rng.integers(0, 2)), count=1)
-            self.post(plan)
-        await client.ring_doorbell()
-        status = await self.wait_halted()
-        if not rule["hits"]:
-            env.error(f"client {self.index}: descriptor read error at entry 0x{entry:08x} never injected")
-            rule["count"] = 0
-            return False
-        failed = rule["hits"][0]
-        fail_index = (failed - client.ring.base) // BEAT
-        env.count(f"desc_halt_{'slverr' if response == ss.SLVERR else 'decerr'}")
-        env.model.halt(self.index, km.HALT_DESC_READ, fail_index)
-        env.check(status & HALTED, f"client {self.index}: not halted by the descriptor read error")
-        await self.drain("descriptor halt")
-        pending = [address for _, address, _, _ in client.pending]
-        env.check(failed in pending and entry in pending,
-                  f"client {self.index}: HEAD {client.head} passed the failed descriptor read at "
-                  f"entry {fail_index}")
-        await self.recover("descriptor halt")
-        return await self.collect(keep=int(self.rng.integers(0, 3)))
-
-    async def record_halt(self, response):
-        env = self.env
-        client = self.client
-        response = response or (ss.SLVERR if self.rng.integers(0, 2) else ss.DECERR)
-        await self.make_room(2)
-        plans = self.take_plans(max(2, self.batch_size()))
-        if not plans:
-            return True
-        victim = int(self.rng.integers(0, len(plans)))
-        rules = []
-        for position, plan in enumerate(plans):
-            if position == victim:
-                entry = client.ring.entry_address(client.ring.fetch)
-                fail_index = client.ring.fetch
-                rules.append(env.memory.fail_writes(entry, entry + BEAT, response, awid=1 + self.index, count=1))
-            elif position > victim and self.rng.integers(0, 3) == 0:
-                # a later record error keeps the first cause and index
-                later = client.ring.entry_address(client.ring.fetch)
-                rules.append(env.memory.fail_writes(later, later + BEAT, ss.DECERR + ss.SLVERR - response,
-                                                    awid=1 + self.index, count=1))
-            self.post(plan)
-        await client.ring_doorbell()
-        status = await self.wait_halted()
-        env.count(f"record_halt_{'slverr' if response == ss.SLVERR else 'decerr'}")
-        env.model.halt(self.index, km.HALT_RECORD_WRITE, fail_index)
-        env.check(status & HALTED, f"client {self.index}: not halted by the record write error")
-        await self.drain("record halt")
-        env.check(len(rules[0]["hits"]) == 1, f"client {self.index}: record error at entry {fail_index} "
-                  f"injected {len(rules[0]['hits'])} times")
-        env.check(entry not in [address for _, address, _, _ in client.pending],
-                  f"client {self.index}: HEAD {client.head} stopped before the failed record {fail_index}")
-        for rule in rules[1:]:
-            env.count("record_error_while_halted", len(rule["hits"]))
-            rule["count"] = 0
-        await self.recover("record halt")
-        return await self.collect(keep=int(self.rng.integers(0, 3)))
-
-    async def wait_halted(self):
-        env = self.env
-        start = cycle_now()
-        while True:
-            status = await env.client_read(self.index, km.STATUS, check=False)
-            if status & HALTED or cycle_now() - start > STALL:
-                return status
-            await ClockCycles(env.dut.clk, 8)
 
     async def run(self):
         env = self.env
@@ -479,33 +341,6 @@ class SoakClient:
         ok = ok and await self.collect()
         self.done = True
         return ok
-
-
-def plan_episodes(rng, clients, jobs):
-    episodes = [[] for _ in clients]
-    count = max(2, jobs // 8)
-    for stream in episodes:
-        for _ in range(count):
-            stream.append((RANDOM_EPISODES[int(rng.integers(0, len(RANDOM_EPISODES)))], None))
-    for kind, argument in REQUIRED_EPISODES:
-        stream = episodes[int(rng.integers(0, len(episodes)))]
-        stream.insert(int(rng.integers(0, len(stream) + 1)), (kind, argument))
-    return episodes
-
-
-async def reweigh(env, rng, soak_clients):
-    """Weight writes at random times, some of them refused."""
-    while not all(s.done for s in soak_clients):
-        await ClockCycles(env.dut.clk, int(rng.integers(100, 800)))
-        c = int(rng.integers(0, km.NUM_CLIENTS))
-        choice = int(rng.integers(0, 8))
-        if choice == 0:
-            await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)))
-        elif choice == 1:
-            await env.client_write(c, km.WEIGHT, 0 if rng.integers(0, 2) else 16, privileged=True)
-        else:
-            await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)), privileged=True)
-            env.count("weight_change")
 
 
 def check_records_once(env, clients):
@@ -538,16 +373,6 @@ def tally_results(env, soak_clients):
                 env.count(f"{job.soak_flavor}_{response}")
 
 
-def check_rules(env, soak_clients):
-    """Every injected data error of a job that ran was answered exactly once."""
-    for soak in soak_clients:
-        for job, _ in soak.client.results:
-            for rule in job.soak_rules:
-                env.check(len(rule["hits"]) == 1,
-                          f"client {soak.index} tag 0x{job.desc.user_tag:04x}: {job.soak_flavor} error "
-                          f"at 0x{rule['start']:08x} answered {len(rule['hits'])} times")
-
-
 # stimulus that every seed must have delivered
 REQUIRED_TALLY = [
     "read_a_slverr", "read_a_decerr", "read_b_slverr", "read_b_decerr", "write_data_slverr",
@@ -558,9 +383,7 @@ REQUIRED_TALLY = [
 
 
 def check_mix(env):
-    missing = [name for name in REQUIRED_TALLY if not env.tally.get(name)]
-    if not env.coverage.get("phase_0"):
-        missing.append("ring wrap")
+    missing = missing_stimulus(env, REQUIRED_TALLY)
     orders = {name for name in env.coverage if name.startswith("order_")}
     env.count("orders", len(orders))
     env.check(not missing, f"stimulus: the seed lacks {', '.join(missing)}")
@@ -568,10 +391,7 @@ def check_mix(env):
 
 async def final_checks(env, soak_clients):
     clients = [s.client for s in soak_clients]
-    for client in clients:
-        await client.sync_head()
-        env.check(not client.pending, f"client {client.index}: {len(client.pending)} records missing")
-    await ClockCycles(env.dut.clk, 2)
+    await retire_all(env, clients)
     for address in GLOBAL_REGISTERS:
         await env.read_reg(address, label="end: ")
     for c in CLIENTS:
@@ -600,7 +420,7 @@ async def test_soak(dut):
     await env.reset()
 
     plans = ss.plan_jobs(rng, km.NUM_CLIENTS, JOBS)
-    episodes = plan_episodes(rng, CLIENTS, JOBS)
+    episodes = plan_episodes(rng, CLIENTS, JOBS, REQUIRED_EPISODES, RANDOM_EPISODES)
     soak_clients = []
     for c in CLIENTS:
         size = int(rng.choice(RING_SIZES))
