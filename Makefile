@@ -65,7 +65,7 @@ elab:
 	$(call elab_check,$(QR_F),$(QR_TOP))
 
 # unit tests, top-level tests and the measured targets
-test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci \
+test: test-rsqrt test-dot test-arb test-top test-random-init test-clients test-solve test-mutants perf-batch accuracy fairness latency soak-ci soak-qr-ci \
 	test-qr-units test-qr test-qr-clients qr-perf-batch qr-latency qr-fairness qr-accuracy qr-share
 
 test-rsqrt:
