@@ -1,7 +1,7 @@
 from collections import deque
 
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Lock
 
 import kc_model as km
 from kc_env import BEAT, cycle_now
@@ -54,19 +54,32 @@ def plan_episodes(rng, clients, jobs, required, kinds):
     return episodes
 
 
+def weight_lock(env):
+    """Held by a WEIGHT write of the agitator and by a client's register check.
+
+    The model takes a write when it is issued, not when the APB port grants it,
+    so a check that read WEIGHT while a write waited for the port would expect
+    the new value too early.
+    """
+    if not hasattr(env, "weight_lock"):
+        env.weight_lock = Lock()
+    return env.weight_lock
+
+
 async def reweigh(env, rng, soak_clients):
     """Weight writes at random times, some of them refused."""
     while not all(s.done for s in soak_clients):
         await ClockCycles(env.dut.clk, int(rng.integers(100, 800)))
         c = int(rng.integers(0, km.NUM_CLIENTS))
         choice = int(rng.integers(0, 8))
-        if choice == 0:
-            await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)))
-        elif choice == 1:
-            await env.client_write(c, km.WEIGHT, 0 if rng.integers(0, 2) else 16, privileged=True)
-        else:
-            await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)), privileged=True)
-            env.count("weight_change")
+        async with weight_lock(env):
+            if choice == 0:
+                await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)))
+            elif choice == 1:
+                await env.client_write(c, km.WEIGHT, 0 if rng.integers(0, 2) else 16, privileged=True)
+            else:
+                await env.client_write(c, km.WEIGHT, int(rng.integers(1, 16)), privileged=True)
+                env.count("weight_change")
 
 
 async def retire_all(env, clients):
@@ -143,8 +156,9 @@ class SoakEpisodes:
     async def recover(self, label):
         env = self.env
         c = self.index
-        for offset in km.CLIENT_REGISTERS.values():
-            await env.read_reg(km.client_address(c, offset), label=f"client {c} {label}: ")
+        async with weight_lock(env):
+            for offset in km.CLIENT_REGISTERS.values():
+                await env.read_reg(km.client_address(c, offset), label=f"client {c} {label}: ")
         await env.client_write(c, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
         await self.before_enable()
         await self.client.enable()

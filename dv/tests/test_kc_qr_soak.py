@@ -15,7 +15,7 @@ JOBS = int(os.environ.get("KC_SOAK_JOBS", "24"))
 IDLE_LIMIT = int(os.environ.get("KC_SOAK_IDLE_CYCLES", "100000"))
 CLIENTS = range(km.NUM_CLIENTS)
 STALL = 20000
-RING_SIZES = (8, 12, 16, 24, 32)
+RING_SIZES = (4, 8, 12, 16, 24, 32)
 EPSILONS = (0, 0, 0, 1, 4, 16, 100, 1000)
 DELAY_PIECE = 0x800
 
