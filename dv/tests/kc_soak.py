@@ -1,7 +1,8 @@
 from collections import deque
+from contextlib import nullcontext
 
 import numpy as np
-from cocotb.triggers import ClockCycles, Lock
+from cocotb.triggers import ClockCycles
 
 import kc_model as km
 from kc_env import BEAT, cycle_now
@@ -55,15 +56,9 @@ def plan_episodes(rng, clients, jobs, required, kinds):
 
 
 def weight_lock(env):
-    """Held by a WEIGHT write of the agitator and by a client's register check.
-
-    The model takes a write when it is issued, not when the APB port grants it,
-    so a check that read WEIGHT while a write waited for the port would expect
-    the new value too early.
-    """
-    if not hasattr(env, "weight_lock"):
-        env.weight_lock = Lock()
-    return env.weight_lock
+    """The environment's lock of WEIGHT writes against register checks, where it has one."""
+    lock = getattr(env, "weight_lock", None)
+    return nullcontext() if lock is None else lock
 
 
 async def reweigh(env, rng, soak_clients):

@@ -1,6 +1,6 @@
 import os
 import cocotb
-from cocotb.triggers import ClockCycles, First
+from cocotb.triggers import ClockCycles, First, Lock
 
 import kc_model as km
 import kc_qr_model as qm
@@ -46,6 +46,10 @@ class SoakEnv(QrEnv):
         self.steps = 0
         self.tallied = False
         self.profile = None
+
+        # the model takes a write when it is issued, before the register port grants it, so a
+        # client's register check holds back the agitator's WEIGHT writes
+        self.weight_lock = Lock()
 
     def count(self, name, amount=1):
         self.tally[name] = self.tally.get(name, 0) + amount
