@@ -37,6 +37,7 @@ BLOCKS = {
                 ("jobs", "records", "discarded", "read", "write", "bad_desc", "window", "desc_halt", "record_halt",
                  "disables", "resets", "weights", "cycles")),
 }
+
 # the simulator reports a failed assertion as "ERROR: file:line: ..." followed by its scope
 ASSERTION = re.compile(r"^ERROR: (\S+:\d+): (.*)$")
 SCOPE = re.compile(r"Scope: (\S+)")
