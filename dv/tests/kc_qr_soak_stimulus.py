@@ -18,7 +18,6 @@ WINDOW_ERR = "window_err"
 
 READ_FLAVORS = (READ_FIRST, READ_SECOND)
 WRITE_FLAVORS = (WRITE_R, WRITE_X)
-ERROR_FLAVORS = READ_FLAVORS + WRITE_FLAVORS + (BAD_DESC, WINDOW_ERR)
 
 # every seed carries each of these at least once
 REQUIRED_FLAVORS = [
@@ -102,7 +101,7 @@ def window_changes(rng, client, m, n, opcode):
 
 
 def make_task(rng, client, plan, tag, epsilon):
-    """A task of the plan's flavor and the rule kind it needs once its rows are placed."""
+    """A task of the plan's flavor, an R write error where no problem for an x write error turns up."""
     flavor = plan.flavor
     m, n = shape_of(rng, flavor)
     opcode = int(rng.integers(0, 2))
