@@ -62,6 +62,138 @@ Top-level suites
        ``test_qr_traffic_disable_at_dispatch``, ``test_qr_traffic_landing_skid``,
        ``test_qr_traffic_held_client``
 
+Soak
+----
+
+``test_kc_qr_soak.test_qr_soak`` runs constrained-random traffic on all four
+clients at once, with the episodes, plans and end checks it shares with the
+soak of the Cholesky engine. The seed is taken from ``KC_SOAK_SEED`` and the
+number of planned jobs per client from ``KC_SOAK_JOBS``.
+
+Each client owns its quarter of the test memory as its window. Its ring of 4
+to 32 entries sits at the base, and the rows and outputs of its jobs are
+placed in the rest of the window, which is reused as jobs retire. One client
+of every ring configuration has 4 entries, so that some ring wraps between
+resets. Each seed draws backpressure of up to 50% on every AXI channel, a
+read latency of 100 to 399 cycles for every 2 KiB of memory and write
+responses that are reordered across IDs by up to 120 cycles. ``EPSILON`` of
+each client is drawn from 0, 1, 4, 16, 100 and 1,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Drawn as
+   * - Good problem
+     - m from 1 to 64 and n from 1 to 8, opcode 0 or 1, elements of a random
+       scale from single digits to full range
+   * - Short problem
+     - m < n, which ends ``RANK_DEF``
+   * - Special inputs
+     - sparse rows, a zero column, INT16 extremes, single digits or an
+       all-zero A
+   * - Read error
+     - SLVERR or DECERR on one row, in its first read or, for m of 17 or
+       more, in the second read of a row from the seventeenth on
+   * - Write error
+     - SLVERR or DECERR on one R row, or on x of a problem that ends ``DONE``
+       with opcode 1
+   * - Bad descriptor
+     - each rule of the interface specification, section "Descriptor"
+   * - Window error
+     - rows, R or x that run past the limit, start below the base, lie in
+       another client's window or at the top of the address space
+
+Every seed carries at least two short problems, one of special inputs,
+each of the eight read and write errors (two kinds, two responses) and one
+bad and one window descriptor. Ignored descriptor bits carry random values in
+30% of the descriptors. The clients run their episodes in parallel:
+
+* a batch of up to 12 jobs with random doorbells, then a wait for part of
+  them,
+* a disable with jobs in flight, the drain, a check that ``HEAD`` stays and
+  the pending entries are untouched, the registers against the model, and the
+  enable,
+* a descriptor read error on one entry of a batch, or a record write error
+  (sometimes with a second one on a later record), the halt, the drain, the
+  registers against the model and the recovery.
+
+Every seed runs both halts with both responses and two disables. Meanwhile
+``WEIGHT`` of a random client is written every 100 to 800 cycles, and some
+of those writes are refused. The
+episodes are split into two or three rounds with a reset between them. Before
+the reset every client posts a batch and one ``WEIGHT`` is written, and
+``rst_ni`` falls 50 to 3,500 cycles later with the jobs in flight. The checks
+of ``test_qr_reset_in_traffic`` follow. The rings are then configured afresh
+and the dropped jobs are posted again.
+
+Every record is compared with the model byte for byte, which covers the
+status, ``SAT``, ``FAIL_COL``, both exponents, the residual, the user tag,
+the phase and the zero words, in ring order per client and only after the
+responses of its data writes. Every R and x beat is written exactly once with
+the model's strobes and zero outside them, and every row is read once or
+twice as specified. At the end every register, ``irq_o`` and the whole memory
+are compared with the model, every injected error must have been answered
+exactly once, and the seed must have delivered every kind of stimulus above,
+every status and a ring wrap. A client whose ``HEAD`` stays for 20,000 cycles
+fails the seed, and a watchdog fails it as a hang when no record retires and
+no episode or reset starts for 100,000 cycles (``KC_SOAK_IDLE_CYCLES``).
+
+``make soak-qr`` takes ``SEEDS``, ``SEED``, ``SOAK_PARALLEL`` and
+``SOAK_WALL`` as ``make soak`` does, and ``SOAK_QR_JOBS`` sets the planned
+jobs per client (16). Each seed runs in ``build/soak_qr/seed_<N>/``. One line
+is printed per seed with the jobs posted, the records, the dropped jobs, the
+errors of each kind, the disables, the resets, the accepted ``WEIGHT`` writes
+and the cycles, and one line sums them over the seeds. A seed passes under
+the rules of the Cholesky soak (Kaposvar-CHOL top-level test plan, section
+"Running the soak"), so a failed assertion fails it although its cocotb test
+passes, and ``make soak-qr-selfcheck`` shows this on a copy of the testbench.
+A failing seed is listed in ``dv/known_failures.txt`` as
+``soak_qr_seed_<N>``. ``make soak-qr-ci``, part of ``make test``, runs seeds
+1 to 4.
+
+Every run of the following table passed on the current RTL, with no failed
+assertion. Jobs count the descriptors posted, dropped jobs those of the
+resets, which were posted again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Jobs per client
+     - Jobs, records, dropped
+     - Errors injected
+     - Resets, disables, weight changes
+     - Cycles
+   * - 1 to 4 (``make soak-qr-ci``)
+     - 16
+     - 538, 379, 159
+     - 35 read, 26 write, 14 bad, 15 window, 10 descriptor halts, 14 record
+       halts
+     - 6, 17, 193
+     - 126,361
+   * - 1 to 30
+     - 16
+     - 3,671, 2,807, 864
+     - 250 read, 219 write, 114 bad, 123 window, 86 descriptor halts, 84
+       record halts
+     - 41, 103, 1,401
+     - 929,945
+   * - 101 to 103
+     - 64
+     - 923, 852, 71
+     - 52 read, 53 write, 42 bad, 42 window, 14 descriptor halts, 18 record
+       halts
+     - 4, 22, 411
+     - 254,472
+   * - 201 to 203
+     - 160
+     - 2,103, 1,991, 112
+     - 129 read, 122 write, 98 bad, 80 window, 39 descriptor halts, 23
+       record halts
+     - 5, 44, 900
+     - 550,411
+
 Unit testbenches
 ----------------
 

@@ -892,7 +892,8 @@ seeds share the job slots of that make instead. Each seed runs in
 hang. ``KC_SOAK_CYCLES`` in ``EXTRA_ENV`` sets another limit, and a run that
 stops advancing simulated time is ended after ``SOAK_WALL`` seconds (1,800).
 One line is printed per seed with the seed, the retired and dropped
-jobs, the clients, the errors injected, the outcome and the cycles.
+jobs, the clients, the errors injected, the outcome and the cycles, and one
+line sums the jobs, errors and cycles over the seeds.
 
 A seed passes only when its test passed in ``results.xml``, the simulator
 exited with status 0, the log holds no failed assertion and the test printed

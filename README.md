@@ -179,7 +179,8 @@ units (`make test-qr-units`), the check of its model against float64 (`make
 check-qr-model`), its three top-level suites (`make test-qr`, `make
 test-qr-clients`, `make test-qr-traffic`), its measured targets (`make
 qr-perf-batch qr-latency qr-fairness qr-accuracy`, the issue share on six
-traffic seeds) and the sharing tests under other weights (`make qr-share`).
+traffic seeds), the sharing tests under other weights (`make qr-share`) and
+four seeds of its constrained-random soak (`make soak-qr-ci`).
 The QR tests are described in `doc/qr_test_plan.rst`. `make coverage` runs
 the top-level suites of both blocks in Verilator, for `kc_chol` also on a
 two-unit build, and fails for either block under 90% line or branch coverage,
@@ -193,8 +194,9 @@ waived. The Python packages are installed into `build/venv` from
 `dv/requirements.txt`.
 
 The sign-off targets run outside CI. `make soak SEEDS=N` runs N seeds of the
-soak. `make synth DOTS=N` synthesizes `kc_chol` with N dot units at the slow
-corner, and `make synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and
+soak, and `make soak-qr SEEDS=N` N seeds of the QR soak. `make synth DOTS=N`
+synthesizes `kc_chol` with N dot units at the slow corner, and `make
+synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and
 routes `kc_chol` to GDS (see "Place and route" below). `make equiv` proves the
 eight-unit block, synthesized unit by unit, equal to the RTL, and `make
 equiv-layout` proves a routed netlist equal to
@@ -264,6 +266,7 @@ the RTL before that change and were not made again.
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
+| Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
 | Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 135 of 139 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
