@@ -568,3 +568,37 @@ neighbours at their fixed offsets and checks the unit against its own record
 of what was issued and written. The properties, the environment of each
 proof and its limits are given in the document "Formal proofs", section
 "QR engine".
+
+Gate-level run
+--------------
+
+``make gls-qr`` runs the routed netlist of ``kc_qr`` in four states from
+unknown values, with the platform's cell models and no timing, through the
+same recipe as ``make gls``. ``GLS_QR_NETLIST`` selects another netlist, for
+example the synthesized one. The landing buffer and the R store are simulated
+with behavioural models of ``fakeram7_256x256`` and ``fakeregfile_128x64``
+that have the pins of the platform's LEF and Liberty files. Both models
+register the read, hold the read data while no read is made, and give unknown
+read data for a read of the word being written (or, in the single-port
+landing buffer, for any write cycle). An unknown enable or address makes
+unknown every word that the access could reach.
+
+The run takes two tests from ``dv/gls/test_kc_qr_gls.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_qr_reset_known``
+     - every AXI valid and ready output, ``pready_o`` and ``irq_o`` known in
+       reset and in each of the 64 cycles after reset is released, ``irq_o``
+       low, then ID and CONFIG as the register model
+   * - ``test_qr_sweep_read_error``
+     - n from 1 to 8 with m of n - 1, n and n + 16, both opcodes, and a
+       20 x 6 solve after the n = 4 jobs whose eleventh row is answered with
+       SLVERR; every record and every byte of memory as the model, RANK_DEF
+       for m < n, READ_ERR for the failing job and 24 jobs retired after it
+
+``make gls-qr-rtl`` runs the same tests on the RTL, where they take 4,809
+cycles.
