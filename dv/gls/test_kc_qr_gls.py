@@ -90,6 +90,7 @@ async def test_qr_sweep_read_error(dut):
         followers += after
         if job.desc.rows < job.desc.cols:
             env.check(record["status"] == qm.RANK_DEF, f"{job.desc.rows}x{job.desc.cols}: {qm.describe_record(record)}")
-    env.check(followers >= 16, f"{followers} jobs retired after the read error")
+    expected = len(tasks) - tasks.index(failing) - 1
+    env.check(followers == expected, f"{followers} jobs retired after the read error, expected {expected}")
     env.log.info(f"{len(tasks)} jobs, {followers} after the read error")
     conclude(env, "sweep with a read error")
