@@ -199,7 +199,8 @@ routes `kc_chol` to GDS (see "Place and route" below). `make equiv` proves the
 eight-unit block, synthesized unit by unit, equal to the RTL, and `make
 equiv-layout` proves a routed netlist equal to
 the netlist its layout started from. `make gls` simulates the routed netlist
-of the release layout from unknown values. The tools, their versions and the
+of the release layout from unknown values, and `make gls-qr` the routed
+netlist of `kc_qr`. The tools, their versions and the
 make target each one serves are listed in `tools/README.rst`.
 
 ## Measured results
