@@ -269,6 +269,7 @@ the RTL before that change and were not made again.
 | Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 135 of 139 cover properties hit, 3 shown unreachable and 1 waived as not reached by the test memory | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
+| Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles | `make gls-qr` |
 
 ## Place and route
 
