@@ -201,7 +201,8 @@ routes `kc_chol` to GDS (see "Place and route" below). `make equiv` proves the
 eight-unit block, synthesized unit by unit, equal to the RTL, and `make
 equiv-layout` proves a routed netlist equal to
 the netlist its layout started from. `make gls` simulates the routed netlist
-of the release layout from unknown values. The tools, their versions and the
+of the release layout from unknown values, and `make gls-qr` the routed
+netlist of `kc_qr`. The tools, their versions and the
 make target each one serves are listed in `tools/README.rst`.
 
 ## Measured results
@@ -271,6 +272,7 @@ the RTL before that change and were not made again.
 | Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
+| Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles | `make gls-qr` |
 
 ## Place and route
 
