@@ -1,6 +1,8 @@
 """Prove each module of a netlist equal to its RTL with eqcheck, the modules below it taken as boxes.
 
-A flat netlist holds one module and is proved whole.
+A flat netlist holds one module and is proved whole. A module that synthesis wrote in variants
+(m, m$1, m$2 ..), one for each place, is proved against the RTL module m, with the parameters
+that its place gives m; these are read from a reference of the parent, whose box file names them.
 """
 
 import argparse
@@ -21,6 +23,8 @@ RESULTS = {
 }
 X_KINDS = {"x", "undriven", "full_case", "parallel_case"}
 IGNORED = ["TAPCELL_*", "FILLER*", "DECAP*"]
+VARIANT = re.compile(r"\$v?\d+$")
+BOX_PARAMS = re.compile(r"^// (\S+): ([\w$]+) #\((.*)\)$", re.M)
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(?:#\(.*?\)\s*)?(\\\S+\s|[A-Za-z_][\w$\[\].]*)\s*\(", re.M)
 
 
@@ -39,6 +43,14 @@ def instances(body):
             yield kind
 
 
+def rtl_name(name):
+    return VARIANT.sub("", name)
+
+
+def folder_name(name):
+    return name.replace("$", "_")
+
+
 def sources(file_list):
     root = file_list.parent
     for line in file_list.read_text().splitlines():
@@ -52,11 +64,12 @@ def quoted(items):
 
 
 def write_job(path, unit, libs, golden_x, stages, resets, args):
+    folder = folder_name(unit)
     lines = [
         "input_paths:",
-        f"  - ['{unit}/ref.v', '{unit}/ref.v.boxes']",
-        f"  - ['{unit}/net.v', '{unit}/ref.v.boxes']",
-        f"verilog_design1_top: '{unit}'",
+        f"  - ['{folder}/ref.v', '{folder}/ref.v.boxes']",
+        f"  - ['{folder}/net.v', '{folder}/ref.v.boxes']",
+        f"verilog_design1_top: '{rtl_name(unit)}'",
         f"verilog_design2_top: '{unit}'",
         f"liberty_files: {quoted(libs)}",
         "mode: replace",
@@ -66,8 +79,8 @@ def write_job(path, unit, libs, golden_x, stages, resets, args):
         f"budget_wall_s: {args.budget}",
         f"budget_rss_gb: {args.rss_gb}",
         f"threads: {args.threads}",
-        f"report_json: {unit}/report.json",
-        f"log_file: {unit}/eqcheck.log",
+        f"report_json: {folder}/report.json",
+        f"log_file: {folder}/eqcheck.log",
     ]
     if resets:
         lines.append("reset: {" + ", ".join(f"{name}: {level}" for name, level in resets) + "}")
@@ -79,36 +92,84 @@ def write_job(path, unit, libs, golden_x, stages, resets, args):
     path.write_text("\n".join(lines) + "\n")
 
 
-def prove(unit, modules, libs, args, out):
-    body = modules[unit]
-    kinds = list(instances(body))
-    boxes = sorted({k for k in kinds if k in modules and k != unit})
-    cells = sum(1 for k in kinds if k not in modules)
-    folder = out / unit
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "net.v").write_text(body + "\n")
-
-    command = ["gatesyn", "ref", "--top", unit, "-I", str(args.include), "-o", str(folder / "ref.v"),
-               "--findings", str(folder / "findings.txt")]
+def reference(module, params, boxes, libs, args, path, extra=()):
+    command = ["gatesyn", "ref", "--top", module, "-I", str(args.include), "-o", str(path),
+               "--findings", str(path.with_suffix(".findings")), *extra]
     for define in args.define:
         command += ["-D", define]
-    for param in args.param if unit == args.top else []:
+    for param in params:
         command += ["-G", param]
     for lib in libs:
         command += ["--lib", lib]
     for box in boxes:
         command += ["--blackbox", box]
     command += list(sources(args.file_list))
-    with open(folder / "ref.log", "w") as log:
-        status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+    with open(path.with_suffix(".log"), "w") as log:
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+
+
+def place_params(modules, libs, args, out):
+    """Parameters of each module at its place, from the top down; None where they cannot be told."""
+    params = {args.top: list(args.param)}
+    order = [args.top]
+    folder = out / "places"
+    folder.mkdir(parents=True, exist_ok=True)
+    for parent in order:
+        children = sorted({k for k in instances(modules[parent]) if k in modules and k != parent})
+        order += [child for child in children if child not in params and child not in order]
+        if not children:
+            continue
+        if params.get(parent) is None:
+            for child in children:
+                params[child] = None
+            continue
+
+        # a box with parameters gets a name of its own and a comment that gives their values
+        path = folder / f"{folder_name(parent)}.v"
+        status = reference(rtl_name(parent), params[parent], sorted({rtl_name(c) for c in children}),
+                           libs, args, path, ["--boxes-by-parameters"])
+        sets = {}
+        if status == 0:
+            for box, module, values in BOX_PARAMS.findall(Path(f"{path}.boxes").read_text()):
+                sets.setdefault(module, {})[box] = [f"{name}={value}" for name, value in
+                                                    re.findall(r"\.(\w+)\(([^()]*)\)", values)]
+        for child in children:
+            found = sets.get(rtl_name(child), {})
+            if status != 0 or len(found) > 1:
+                given = None
+            else:
+                given = next(iter(found.values()), [])
+            if child in params and params[child] != given:
+                given = None
+            params[child] = given
+    return params
+
+
+def prove(unit, modules, params, libs, args, out):
+    body = modules[unit]
+    kinds = list(instances(body))
+    cells = sum(1 for k in kinds if k not in modules)
+    children = {k for k in kinds if k in modules and k != unit}
+    boxes = sorted({rtl_name(k) for k in children})
+    folder = out / folder_name(unit)
+    folder.mkdir(parents=True, exist_ok=True)
+
+    # every variant below has the ports of its RTL module, so each is taken as that box
+    for child in sorted(children - set(boxes), key=len, reverse=True):
+        body = re.sub(rf"^(\s*){re.escape(child)}(?=\s)", rf"\g<1>{rtl_name(child)}", body, flags=re.M)
+    (folder / "net.v").write_text(body + "\n")
+
+    if params.get(unit) is None:
+        return cells, boxes, "FAIL parameters of its place unknown", 0.0, ""
+    status = reference(rtl_name(unit), params[unit], boxes, libs, args, folder / "ref.v")
     if status != 0:
         return cells, boxes, f"FAIL reference not written (exit {status})", 0.0, ""
 
-    kinds_found = {line.split()[0] for line in (folder / "findings.txt").read_text().splitlines() if line.strip()}
+    kinds_found = {line.split()[0] for line in (folder / "ref.findings").read_text().splitlines() if line.strip()}
     golden_x = "dont_care" if kinds_found & X_KINDS else "free"
     stages = ""
-    if args.unit_stages and (Path(args.unit_stages) / unit / "stages").is_dir():
-        stages = os.path.realpath(Path(args.unit_stages) / unit / "stages")
+    if args.unit_stages and (Path(args.unit_stages) / rtl_name(unit) / "stages").is_dir():
+        stages = os.path.realpath(Path(args.unit_stages) / rtl_name(unit) / "stages")
     elif args.stages:
         stages = os.path.realpath(args.stages)
     ports = set(re.findall(r"[\w$]+", body[: body.index(";")]))
@@ -117,7 +178,7 @@ def prove(unit, modules, libs, args, out):
 
     start = time.monotonic()
     with open(folder / "eqcheck.out", "w") as log:
-        status = subprocess.run(["eqcheck", "--config", f"{unit}/job.yaml"], cwd=out,
+        status = subprocess.run(["eqcheck", "--config", f"{folder_name(unit)}/job.yaml"], cwd=out,
                                 stdout=log, stderr=subprocess.STDOUT).returncode
     seconds = time.monotonic() - start
     verdict = ""
@@ -126,7 +187,8 @@ def prove(unit, modules, libs, args, out):
             verdict = line.split("Verdict:", 1)[1].strip()
     result = RESULTS.get(status, f"FAIL exit {status}")
     reset = " ".join(f"{name}={level}" for name, level in resets) or "none"
-    note = f"golden_x {golden_x}; reset {reset}; hints {stages or 'none'}; {verdict}"
+    given = " ".join(params[unit]) or "none"
+    note = f"golden_x {golden_x}; reset {reset}; parameters {given}; hints {stages or 'none'}; {verdict}"
     return cells, boxes, result, seconds, note
 
 
@@ -147,7 +209,7 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--threads", type=int, default=4)
-    parser.add_argument("--rss-gb", type=int, default=10)
+    parser.add_argument("--rss-gb", type=int, default=8)
     parser.add_argument("--units", default="")
     parser.add_argument("--ignore-physical", action="store_true")
     args = parser.parse_args()
@@ -162,20 +224,25 @@ def main():
     if args.top not in modules:
         print(f"eq: no module {args.top} in {args.netlist}")
         return 1
-    units = args.units.split() if args.units else sorted(modules, key=lambda m: len(modules[m]))
+    # a unit named on the command line brings its variants
+    units = sorted(modules, key=lambda m: len(modules[m]))
+    if args.units:
+        named = args.units.split()
+        units = [m for m in units if rtl_name(m) in named] + [m for m in named if m not in map(rtl_name, modules)]
+    params = place_params(modules, libs, args, out)
 
     failed = 0
     summary = []
     for unit in units:
         if unit not in modules:
-            line = f"eq: {unit:<14} {'-':>8} cells  FAIL not in the netlist"
+            line = f"eq: {unit:<18} {'-':>8} cells  FAIL not in the netlist"
             failed += 1
         else:
-            cells, boxes, result, seconds, note = prove(unit, modules, libs, args, out)
+            cells, boxes, result, seconds, note = prove(unit, modules, params, libs, args, out)
             failed += not result.startswith("PASS")
             inside = f" (boxes: {' '.join(boxes)})" if boxes else ""
-            line = f"eq: {unit:<14} {cells:>8} cells  {result:<22} {seconds:7.0f} s{inside}"
-            (out / unit / "verdict.txt").write_text(note + "\n")
+            line = f"eq: {unit:<18} {cells:>8} cells  {result:<22} {seconds:7.0f} s{inside}"
+            (out / folder_name(unit) / "verdict.txt").write_text(note + "\n")
         print(line, flush=True)
         summary.append(line)
     summary.append(f"eq: {len(units) - failed} of {len(units)} units passed")

@@ -1,5 +1,6 @@
-# usage: gatesyn tools/synth.tcl OUT_DIR [BLOCK [DOT_UNITS]], from the repository root
-# BLOCK is kc_chol (default) or kc_qr; DOT_UNITS sets NumDotUnits of kc_chol
+# usage: gatesyn tools/synth.tcl OUT_DIR [BLOCK [DOT_UNITS [units]]], from the repository root
+# BLOCK is kc_chol (default) or kc_qr; DOT_UNITS sets NumDotUnits of kc_chol; units keeps
+# the units of kc_chol as modules, for the equivalence proof only
 
 set out_dir [lindex $argv 0]
 set block [lindex $argv 1]
@@ -10,6 +11,7 @@ set dot_units [lindex $argv 2]
 if {$dot_units eq ""} {
   set dot_units 8
 }
+set keep_units [expr {[lindex $argv 3] eq "units"}]
 set top $block
 
 source tools/synth_setup.tcl
@@ -24,6 +26,13 @@ read_rtl -top $top -include rtl -define KC_RAM_MACROS {*}$parameters $sources
 # proof can take every multiplier array alone; the nine lanes come out as variants
 set kept(kc_qr) {kc_rst_sync kc_regs kc_qr_sched kc_qr_dma kc_qr_seq kc_qr_gen kc_rsqrt kc_qr_rot
                  kc_qr_rot_lane kc_qr_rstore kc_qr_back kc_qr_back_step}
+# The release netlist of kc_chol stays flat, because keeping its units cost slack. The
+# proof's build keeps them and the lanes of kc_dot_array, so that the array is proved
+# with its lanes as boxes.
+if {$block eq "kc_chol" && $keep_units} {
+  set kept(kc_chol) {kc_rst_sync kc_regs kc_sched kc_dma kc_slot_store kc_seq kc_dot_array kc_rsqrt
+                     kc_dot_unit kc_scale_lane kc_dot_resbuf}
+}
 if {[info exists kept($block)]} {
   set_keep_hierarchy -in_place $kept($block)
 }
