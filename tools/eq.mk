@@ -45,9 +45,20 @@ equiv: $(if $(filter $(EQ_UNITS_DIR)/kc_chol.v,$(EQ_NETLIST)),synth-units)
 # every module of the netlist of make synth-qr, which keeps the units, each variant against its RTL module
 EQ_QR_NETLIST ?= $(QR_SYNTH_DIR)/kc_qr.v
 EQ_QR_DIR ?= $(BUILD)/eq_qr
+EQ_QR_UNITS_DIR ?= $(BUILD)/synth_units_qr
+EQ_QR_RTL := $(shell sed -n 's|^\([a-z].*\.sv\)$$|rtl/\1|p' rtl/kc_qr.f) rtl/kc_assert.svh
 
-equiv-qr:
-	$(call eq_units_run,$(EQ_QR_NETLIST),$(EQ_QR_DIR),$(QR_F),kc_qr,$(EQ_QR_LIBS),--stages $(or $(EQ_STAGES),$(dir $(EQ_QR_NETLIST))stages),,$(EQ_ARGS))
+# The stages of synth-qr are too large to guide the proof of a module. kc_qr_back_step stayed
+# undecided without hints, so it is also built alone for the stages of that build.
+EQ_QR_HINTED := kc_qr_back_step
+
+$(EQ_QR_HINTED:%=$(EQ_QR_UNITS_DIR)/%/netlist.v): $(EQ_QR_UNITS_DIR)/%/netlist.v: $(EQ_QR_RTL) tools/synth_units.tcl tools/synth_setup.tcl
+	mkdir -p $(@D)
+	$(SYN_BIN) tools/synth_units.tcl $(@D) $* kc_qr > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; exit 1; }
+	@echo "$* $$(grep '^FIGURE cells' $(@D)/synth.log)"
+
+equiv-qr: $(EQ_QR_HINTED:%=$(EQ_QR_UNITS_DIR)/%/netlist.v)
+	$(call eq_units_run,$(EQ_QR_NETLIST),$(EQ_QR_DIR),$(QR_F),kc_qr,$(EQ_QR_LIBS),--unit-stages $(EQ_QR_UNITS_DIR) --stages $(or $(EQ_STAGES),$(dir $(EQ_QR_NETLIST))stages),,$(EQ_ARGS))
 
 # the modules of kc_dot_array in the netlist of make synth-kept, its lanes taken as boxes
 EQ_KEPT_UNITS ?= kc_dot_array kc_dot_unit kc_scale_lane kc_dot_resbuf

@@ -1,7 +1,12 @@
-# usage: gatesyn tools/synth_units.tcl OUT_DIR UNIT, from the repository root
+# usage: gatesyn tools/synth_units.tcl OUT_DIR UNIT [BLOCK], from the repository root
+# BLOCK (kc_chol by default) names the file list that holds UNIT
 
 set out_dir [lindex $argv 0]
 set top [lindex $argv 1]
+set block [lindex $argv 2]
+if {$block eq ""} {
+  set block kc_chol
+}
 
 # Each unit is built alone, with the units below it as boxes, so that its stages stay
 # small enough to guide the proof. kc_chol keeps the units as modules and gives only the
