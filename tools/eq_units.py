@@ -182,13 +182,17 @@ def prove(unit, modules, params, libs, args, out):
                                 stdout=log, stderr=subprocess.STDOUT).returncode
     seconds = time.monotonic() - start
     verdict = ""
+    ladder = "used"
     for line in (folder / "eqcheck.out").read_text().splitlines():
         if "Verdict:" in line:
             verdict = line.split("Verdict:", 1)[1].strip()
+        if line.startswith("eqcheck: ladder left out:"):
+            ladder = "left out"
     result = RESULTS.get(status, f"FAIL exit {status}")
     reset = " ".join(f"{name}={level}" for name, level in resets) or "none"
     given = " ".join(params[unit]) or "none"
-    note = f"golden_x {golden_x}; reset {reset}; parameters {given}; hints {stages or 'none'}; {verdict}"
+    hints = f"{stages} ({ladder})" if stages else "none"
+    note = f"golden_x {golden_x}; reset {reset}; parameters {given}; hints {hints}; {verdict}"
     return cells, boxes, result, seconds, note
 
 
