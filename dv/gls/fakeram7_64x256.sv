@@ -7,26 +7,15 @@ module fakeram7_64x256 (
     input  logic         ce_in
 );
 
-  logic [255:0] mem[64];
-
-  // read data is left unknown on a write cycle, because the macro defines none
-  // there, and an unknown control or write address spoils what it could reach
-  always @(posedge clk) begin
-    if (ce_in !== 1'b0) begin
-      if (ce_in === 1'b1 && we_in === 1'b0) begin
-        rd_out <= $isunknown(addr_in) ? 'x : mem[addr_in];
-      end else begin
-        rd_out <= 'x;
-      end
-
-      if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
-        mem[addr_in] <= wd_in;
-      end else if (we_in !== 1'b0) begin
-        for (int row = 0; row < 64; row++) begin
-          mem[row] <= 'x;
-        end
-      end
-    end
-  end
+  kc_gls_ram_sp #(
+      .Words(64)
+  ) u_ram (
+      .rd_out(rd_out),
+      .addr_in(addr_in),
+      .we_in(we_in),
+      .wd_in(wd_in),
+      .clk(clk),
+      .ce_in(ce_in)
+  );
 
 endmodule

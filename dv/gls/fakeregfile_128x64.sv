@@ -12,17 +12,17 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // read port, registered on rclk and held while ren_in is low
+  // read data is unknown after a cycle without a read and after a read of the word
+  // being written, because the macro defines neither; both clocks are taken as one net,
+  // as every instance in the block has them
   always @(posedge rclk) begin
     if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
-      rdata_out <= mem[raddr_in];
-
-      // The macro defines no result for a read of the word being written. The check
-      // assumes both clocks are one net, as every instance in the block has them.
       if (wen_in !== 1'b0 && (waddr_in === raddr_in || $isunknown(waddr_in))) begin
         rdata_out <= 'x;
+      end else begin
+        rdata_out <= mem[raddr_in];
       end
-    end else if (ren_in !== 1'b0) begin
+    end else begin
       rdata_out <= 'x;
     end
   end

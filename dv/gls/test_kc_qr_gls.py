@@ -1,13 +1,9 @@
-import time
-
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, value_of
+from kc_env import BEAT
 from kc_qr_env import STALL_BUDGET, QrEnv, Task, conclude, random_problem, records, run_batch, setup
-from test_kc_gls import KNOWN_CYCLES, unknown_outputs
+from kc_gls_checks import check_reset_known
 
 SLVERR = 2
 ERROR_TAG = 0x24E0
@@ -17,33 +13,7 @@ ERROR_AFTER_COLS = 4
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_qr_reset_known(dut):
     env = QrEnv(dut, 5)
-
-    # in reset
-    await ClockCycles(dut.clk, 8)
-    await FallingEdge(dut.clk)
-    unknown = unknown_outputs(dut)
-    env.check(not unknown, f"in reset: unknown {unknown}")
-
-    # every cycle after release
-    await RisingEdge(dut.clk)
-    dut.rst_ni.value = 1
-    start = time.monotonic()
-    for cycle in range(1, KNOWN_CYCLES + 1):
-        await FallingEdge(dut.clk)
-        unknown = unknown_outputs(dut)
-        env.check(not unknown, f"cycle {cycle} after reset release: unknown {unknown}")
-        if unknown:
-            break
-        env.check(value_of(dut.irq) == 0, f"cycle {cycle} after reset release: irq {value_of(dut.irq)}")
-    seconds = time.monotonic() - start
-    env.log.info(f"{KNOWN_CYCLES} idle cycles in {seconds:.1f} s, {KNOWN_CYCLES / seconds:.1f} cycles/s")
-    env.model.reset()
-
-    # first register accesses stay known
-    await env.read_reg(km.REG_ID, label="after reset: ")
-    await env.read_reg(km.REG_CONFIG, label="after reset: ")
-    unknown = unknown_outputs(dut)
-    env.check(not unknown, f"after register reads: unknown {unknown}")
+    await check_reset_known(dut, env)
     env.finish()
 
 

@@ -3,5 +3,5 @@
 ../../../rtl/kc_qr_pipe.sv
 ../../../rtl/kc_ram_1r1w.sv
 ../../../rtl/kc_qr_rstore.sv
-fakeregfile_128x64.sv
+../../gls/fakeregfile_128x64.sv
 tb_kc_qr_rstore.sv
