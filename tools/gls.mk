@@ -17,7 +17,7 @@ GLS_SEQ := $(GLS_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 # each run's own folder.
 GLS_TABLE_CELLS := $(filter-out $(GLS_SEQ),$(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)))
 GLS_PLAIN_CELLS := $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v
-GLS_BENCH := $(CURDIR)/dv/gls/fakeram7_64x256.sv $(CURDIR)/dv/tb/kc_chol_tb.sv
+GLS_BENCH := $(CURDIR)/dv/gls/kc_gls_ram_sp.sv $(CURDIR)/dv/gls/fakeram7_64x256.sv $(CURDIR)/dv/tb/kc_chol_tb.sv
 GLS_MODULES ?= test_kc_gls,test_kc_chol,test_kc_clients
 
 # about 16,000 cycles; GLS_TESTS='test_kc_gls\.' runs a shorter set of about 2,600
@@ -26,7 +26,7 @@ GLS_TESTS ?= test_kc_gls\.test_reset_known$$|test_kc_chol\.test_every_order$$|te
 # kc_qr, by default from the routed netlist of its layout
 GLS_QR_NETLIST ?= $(BUILD)/pnr/qr/results/asap7/kc_qr/base/6_final.v
 GLS_QR_DIR ?= $(BUILD)/gls_qr
-GLS_QR_BENCH := $(CURDIR)/dv/gls/fakeram7_256x256.sv $(CURDIR)/dv/gls/fakeregfile_128x64.sv \
+GLS_QR_BENCH := $(CURDIR)/dv/gls/kc_gls_ram_sp.sv $(CURDIR)/dv/gls/fakeram7_256x256.sv $(CURDIR)/dv/gls/fakeregfile_128x64.sv \
   $(CURDIR)/dv/tb/kc_qr_tb.sv
 GLS_QR_MODULES ?= test_kc_qr_gls
 GLS_QR_TESTS ?= test_kc_qr_gls\.
