@@ -49,8 +49,8 @@ the table below.
    * - Register
      - Value or meaning in ``kc_qr``
    * - ``ID`` (0x000)
-     - 0x4B510001: [31:16] block identifier 0x4B51, [15:8] major version 0,
-       [7:0] minor version 1
+     - 0x4B510100: [31:16] block identifier 0x4B51, [15:8] major version 1,
+       [7:0] minor version 0
    * - ``CONFIG`` (0x008)
      - 0x04400910: [7:0] slots (16), [15:8] rotation lanes (9), [23:16] job
        tags (64), [31:24] clients (4)

@@ -80,7 +80,7 @@ package kc_qr_pkg;
   localparam int unsigned QrPipeDepth = QrBackWriteAt;
 
   // register values
-  localparam logic [31:0] QrBlockIdValue = 32'h4b51_0001;
+  localparam logic [31:0] QrBlockIdValue = 32'h4b51_0100;
   localparam logic [31:0] QrConfigValue = {
     8'(NumClients), 8'(QrNumTags), 8'(QrNumLanes), 8'(NumSlots)
   };

@@ -3,7 +3,7 @@
 
 #include "kc_regs.h"
 
-#define KC_QR_ID_VALUE            0x4B510001u
+#define KC_QR_ID_VALUE            0x4B510100u
 #define KC_QR_CONFIG_LANES_SHIFT  8
 #define KC_QR_CONFIG_LANES_MASK   0x0000FF00u
 

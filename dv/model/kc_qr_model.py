@@ -3,7 +3,7 @@ import numpy as np
 import kc_model as km
 from kc_model import BAD_DESC, DONE, READ_ERR, WINDOW_ERR, WRITE_ERR, sat
 
-ID_VALUE = 0x4B510001
+ID_VALUE = 0x4B510100
 CONFIG_VALUE = 0x04400910
 MAX_ROWS = 64
 MAX_COLS = 8
