@@ -41,7 +41,11 @@ set_design_rules -same_polarity
 set_thread_count 4
 
 # Aim 10% past the clock, because the estimate counts high-fanout buffering that the netlist does not have yet.
-set_layout_estimate -figures {derate 0.10}
+# kc_qr aims 15% past it, because at 10% the adders of its back substitution land a few ps either
+# side of the clock from one build to the next.
+set derate(kc_chol) 0.10
+set derate(kc_qr) 0.15
+set_layout_estimate -figures [list derate $derate($block)]
 
 read_sdc syn/kc_block.sdc
 synthesize -stages $out_dir/stages

@@ -8,9 +8,8 @@ memory, and every block has the same register file, client rings, one
 
 - `kc_chol`, release 1.0, factors symmetric positive-definite matrices of
   order 1 to 16 by Cholesky and solves them for up to four right-hand sides.
-- `kc_qr`, version 0.1, solves least-squares problems of 1 to 64 rows and 1
-  to 8 unknowns by Givens rotations. It is not yet released: see "QR engine"
-  and "Known issues" below.
+- `kc_qr`, release 1.0, solves least-squares problems of 1 to 64 rows and 1
+  to 8 unknowns by Givens rotations.
 
 ## Cholesky engine
 
@@ -72,9 +71,10 @@ reciprocal square root, and writes L in INT16 with a per-matrix exponent, the
   the routing configuration). With fewer units each column is issued in
   several passes, and every result is the same as with eight.
 
-The interface is specified in `doc/interface.rst`, the design in
-`doc/architecture.rst`, the tests in `doc/test_plan.rst` and the review
-findings in `doc/design_review.rst`. The C register header is
+The interface is specified in the Kaposvar-CHOL interface specification, the
+design in the Kaposvar-CHOL architecture, the tests in the Kaposvar-CHOL
+top-level test plan and the review findings in the design review, all in
+`doc/`. The C register header is
 `sw/kc_chol_regs.h`, which includes the register map shared by both blocks,
 `sw/kc_regs.h`.
 
@@ -134,15 +134,15 @@ rounding, the residual norm, and on request x by back substitution.
   whose client holds no other slot, then by weight, and within a client to
   the job earliest in its ring. Every issue cycle is charged to its client's
   weight, whichever rule granted it.
-- At most 32 open records per client, and a client at that limit never
-  holds back the records of the others.
 - One shared pipe carries every issued operation to the datapath units.
-- At most 32 open records per client, and a client whose write responses
-  are held never holds back the records of the others.
+- At most 32 open records per client, and a client at that limit, or whose
+  write responses are held, never holds back the records of the others.
 
-The interface is specified in `doc/qr_interface.rst`, the design in
-`doc/qr_architecture.rst`, and its review findings are in the QR section of
-`doc/design_review.rst`. The C register header is `sw/kc_qr_regs.h`.
+The interface is specified in the Kaposvar-CHOL QR engine interface
+specification, the design in the Kaposvar-CHOL QR engine architecture, the
+tests in the QR engine test plan, and the review findings in the QR section
+of the design review, all in `doc/`. The C register header is
+`sw/kc_qr_regs.h`.
 
 ## Repository
 
@@ -181,7 +181,7 @@ test-qr-clients`, `make test-qr-traffic`), its measured targets (`make
 qr-perf-batch qr-latency qr-fairness qr-accuracy`, the issue share on six
 traffic seeds), the sharing tests under other weights (`make qr-share`) and
 four seeds of its constrained-random soak (`make soak-qr-ci`).
-The QR tests are described in `doc/qr_test_plan.rst`. `make coverage` runs
+The QR tests are described in the QR engine test plan. `make coverage` runs
 the top-level suites of both blocks in Verilator, for `kc_chol` also on a
 two-unit build, and fails for either block under 90% line or branch coverage,
 when a cover point of its test plan or a cover property of its RTL is never
@@ -189,21 +189,25 @@ hit, unless the property is listed with its reason as unreachable or as
 waived (`make coverage-qr` runs the QR part alone). `make formal` runs the
 SymbiYosys proofs in `dv/formal/`, of both blocks. `make mutants`
 applies the 68 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
-`kc_chol`, 32 in `kc_qr`) to copies of the RTL and fails if one survives that is neither proved equivalent nor
-waived. The Python packages are installed into `build/venv` from
-`dv/requirements.txt`.
+`kc_chol`, 32 in `kc_qr`) to copies of the RTL and fails if one survives
+that is neither proved equivalent nor waived. The Python packages are
+installed into `build/venv` from `dv/requirements.txt`.
 
 The sign-off targets run outside CI. `make soak SEEDS=N` runs N seeds of the
 soak, and `make soak-qr SEEDS=N` N seeds of the QR soak. `make synth DOTS=N`
 synthesizes `kc_chol` with N dot units at the slow corner, and `make
-synth-qr` synthesizes `kc_qr`. `make pnr DOTS=N` places and
-routes `kc_chol` to GDS (see "Place and route" below). `make equiv` proves the
-eight-unit block, synthesized unit by unit, equal to the RTL, and `make
-equiv-layout` proves a routed netlist equal to
-the netlist its layout started from. `make gls` simulates the routed netlist
-of the release layout from unknown values, and `make gls-qr` the routed
-netlist of `kc_qr`. The tools, their versions and the
-make target each one serves are listed in `tools/README.rst`.
+synth-qr` synthesizes `kc_qr` with its units kept as modules. `make pnr
+DOTS=N` and `make pnr-qr` place and route the blocks to GDS (see "Place and
+route" below). `make equiv` proves the eight-unit block, synthesized unit by
+unit, equal to the RTL, and `make equiv-qr` proves every module of the QR
+netlist that the layout starts from equal to its RTL module. `make
+equiv-layout` and `make equiv-layout-qr` prove a routed netlist equal to the
+netlist its layout started from. `make gls` and `make gls-qr` simulate the
+routed netlists from unknown values. `make synth-kept DOTS=4` and `make
+equiv-kept DOTS=4` build and prove a `kc_chol` netlist that keeps the lanes
+of its dot array as modules (see "Known issues"). The tools, their versions
+and the make target each one serves are listed in the tools notes in
+`tools/`.
 
 ## Measured results
 
@@ -315,7 +319,7 @@ register, and carries hold buffers (see "Known issues").
 
 ## Known issues
 
-QR engine, which is not yet released:
+QR engine:
 
 - `test_qr_share_weights_8421` misses and is listed as a known failure. At
   8:4:2:1 the weight-4 client gets 0.940 of its share against 0.95 to 1.05.
@@ -340,10 +344,23 @@ QR engine, which is not yet released:
 - The age limit of 64 cycles, which the shares need, raised the drain bound
   to 57,344 cycles per job and the settling time after a weight write to
   76,000 cycles.
-- The formal proofs do not cover the arithmetic of the R store's exponent
-  choice, whose induction did not finish, and take the back-substitution
-  products as free values.
-- It has no layout or equivalence check yet.
+- The R store's exponent proofs show the shift q, `FX`, the residual and
+  its saturation for every input, but not that `FX` stays within 0 to 63,
+  which depends on the generator's exponents and is checked in simulation
+  only. `R_EXP` is formed in the sequencer and R and z are rounded in the
+  rotation array, outside these proofs, and the back-substitution proof
+  takes its products as free values.
+- The scheduler is proved unbounded only on copies of the packages with 4
+  slots, 10 tags, 4 open records per client and rings of 8 entries. The
+  full-size scheduler has no proof, and the deficit round robin and the
+  share rules are checked by simulation only.
+- In both layouts the worst setup path at WC runs from `pwdata_i` through
+  the register file to an APB output without a register, and carries hold
+  buffers (see "Place and route").
+- The layout flow removes registers whose outputs nothing reads, some 1,370
+  of the 89,866 in the QR netlist, most of them in the descriptor queues of
+  the register file. The routed netlist is still proved equal to the
+  netlist the layout started from.
 
 Cholesky engine:
 
@@ -351,20 +368,22 @@ Cholesky engine:
   Whole-design runs on the routed netlists of two earlier builds of this
   release ended undecided, with four dot units after 2,402 s (the time
   budget) and with eight after 2,323 s (the memory budget). Both count as
-  failures, and neither was repeated on the final netlists. The routed release netlist is
-  proved equal to the netlist its layout started from (`make
-  equiv-layout`), but that netlist is flat, and a flat netlist of this size
-  is beyond the equivalence tool's guidance limit, so it has no proof against
-  the RTL. The unit-by-unit proof of `make equiv` covers a netlist of the
-  eight-unit block that synthesis builds unit by unit for it, not the flat
-  netlist of `make synth`. Two attempts to close the chain synthesized the
-  release netlist with its units kept as modules, proved each module against
-  its RTL and routed that netlist. The routed netlist was proved equal to it,
-  and 9 of its 10 modules were proved, but the proof of `kc_dot_array` ended
-  undecided both times, at best with 1,353 compare points open after 1,791 s.
-  Keeping the units also cost the netlist 107 ps (four dot units) and 123 ps
-  (eight) of slack in synthesis, so that flow was not adopted and the
-  figures above come from the flat netlist.
+  failures, and neither was repeated on the final netlists. The routed
+  release netlist is proved equal to the netlist its layout started from
+  (`make equiv-layout`), but that netlist is flat, and a flat netlist of
+  this size is beyond the equivalence tool's guidance limit, so it has no
+  proof against the RTL. The unit-by-unit proof of `make equiv` covers a
+  netlist of the eight-unit block that synthesis builds unit by unit for it,
+  not the flat netlist of `make synth`. Two earlier attempts to close the
+  chain kept the units as modules and proved 9 of 10, with `kc_dot_array`
+  undecided (at best 1,353 compare points open after 1,791 s). With the
+  lanes of the dot array kept as well (`kc_dot_unit`, `kc_scale_lane`,
+  `kc_dot_resbuf`), every one of the 33 modules of the four-unit netlist is
+  proved (`make synth-kept DOTS=4`, then `make equiv-kept DOTS=4` for the dot
+  array and its lanes, 25 of 25, `kc_dot_array` in 28 s). That netlist
+  misses the clock in synthesis by 85.6 ps (the tool's layout estimate +4
+  ps, 663,088 cells), so it was not laid out and the release layout still
+  comes from the flat netlist.
 - The gate-level run uses the platform's plain flip-flop models for
   `DFFHQNx1` to `DFFHQNx3` instead of its table models, which ran about nine
   times slower. Both give an unknown output for an unknown data input.
@@ -407,6 +426,12 @@ Cholesky engine:
 - Fairness and latency are measured at eight dot units only against their
   targets. A reduced build charges every pass as one issue, while the
   scheduler's job cost stays that of eight units.
+- The soak's register model takes a `WEIGHT` write as done when it is
+  issued, before the APB port completes it, so a register check that reads
+  `WEIGHT` in between would expect the new value too early. The four seeds
+  of `make soak-ci` do not meet that case. The QR soak holds a lock across both. The same
+  lock in the Cholesky soak changes its drawn traffic and figures, so it was
+  left out there.
 - The test environment keeps the address range of a descriptor that ends
   with `BAD_DESC` or `WINDOW_ERR` until the entry is reused, and keeps
   forbidden ranges for the whole test, so a test must not point a bad
