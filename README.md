@@ -239,15 +239,14 @@ unless a count is named.
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +18.7 ps (the tool's layout estimate +55 ps), 645,519 cells, 98,911 um2 | `make synth` |
 | Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +39.7 ps (the tool's layout estimate +43 ps), 579,530 cells, 89,573 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
-| Equivalence of the routed release netlist with its layout input | proved | proved, 655,752 cells, 96 s | `make equiv-layout` |
+| Equivalence of the routed release netlist with its layout input | proved | proved, 655,324 cells, 76 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
-The simulation rows, the proofs, the mutants, coverage and `make synth` were
-measured again on the current RTL, in which the shared issue arbiter gained
-parameters for `kc_qr` that `kc_chol` leaves at their defaults. Synthesis gave
-the same cells and slack as before. The rows of `make synth DOTS=4`, `make
-equiv`, `make equiv-layout` and `make gls`, and the layouts below, come from
-the RTL before that change and were not made again.
+Every row was measured on the current RTL, in which the shared issue
+arbiter has parameters for `kc_qr` that `kc_chol` leaves at their defaults.
+Synthesis gave the same netlists as before that change. Of the layouts
+below, only the eight-unit layout comes from the RTL before it and was not
+made again.
 
 ### QR engine
 
@@ -255,7 +254,7 @@ the RTL before that change and were not made again.
 | --- | --- | --- | --- |
 | Every n from 1 to 8 with m from 1 to 64 (m < n, m = n, 8, 9, 16, 17, 63, 64), opcode 0 and 1, special inputs, rank deficiency at every column, saturation, QR-01 and QR-05, registers, reset in traffic | every byte as the model | every byte as the model, 11 of 11 tests | `make test-qr` |
 | QR-02 to QR-04, read errors in the first and second read and at every timing, write errors, bad descriptors and window errors, disable and drain, halts, a random four-client mix | every byte and record as the model | every byte and record as the model, 10 of 10 tests | `make test-qr-clients` |
-| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release, write stalls, the tag limit, held record responses, write responses in the earliest cycle the test memory allows, disables at dispatch, one client held at its record limit while the others run, moves of landed rows against streaming read data | every byte and record as the model | every byte and record as the model, 13 of 13 tests | `make test-qr-traffic` |
+| Four clients mixing sizes and opcodes, a weight change and a disable with jobs in flight, a read error mid-batch, each halt cause and its recovery, slots bound the cycle after their release, write stalls, the tag limit, held record responses, write responses two cycles and one cycle after the W handshake, disables at dispatch, one client held at its record limit while the others run, moves of landed rows against streaming read data | every byte and record as the model | every byte and record as the model, 14 of 14 tests | `make test-qr-traffic` |
 | Drain of a disabled client holding 13 slots, net of memory time | 57,344 cycles per job | 6,677 cycles for the longest job | `make test-qr-traffic` |
 | 64 problems of 32 x 8, opcode 1, one client submitting and all four enabled, doorbell to last record write | 24,000 cycles | 19,955 cycles | `make qr-perf-batch` |
 | Idle client's 32 x 8 problem while three clients saturate, worst of 12 injection phases | 1.5 times idle latency (3,615 cycles) | 1.07 times (2,576 cycles) | `make qr-latency` |
@@ -273,49 +272,57 @@ the RTL before that change and were not made again.
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
 | Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
-| Formal proofs of the scoreboard with four contexts, R store, RAM wrapper, back substitution and the issue arbiter under the QR parameters | every proof passes | 6 of 6 unbounded, and the 4 cover runs of the first four reach every checked case | `make formal` |
+| Formal proofs of the scoreboard with four contexts, R store (rows, exponent stages, exponent outcome, exponent arithmetic), RAM wrapper, back substitution, the issue arbiter under the QR parameters, and the scheduler at a reduced size (one record per job, ring order, no tag or slot held twice, kept slots free) | every proof passes, unbounded where induction closes | 9 of 9 unbounded, and the 6 cover runs reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
-| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros | no negative slack in the netlist or the layout estimate | +6.1 ps (the tool's layout estimate +24 ps), 420,007 cells, 66,235 um2 | `make synth-qr` |
+| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +175.5 ps (the tool's layout estimate +15 ps), 443,203 cells, 68,744 um2 | `make synth-qr` |
+| Equivalence of every module of that netlist with its RTL module, the modules below it as boxes | every module proved | 21 of 21 proved: the top, the nine rotation lanes one at a time, the generator, the square root, the back-substitution step, and the register file, scheduler, DMA, sequencer, rotation array, R store, back substitution and reset synchronizer | `make equiv-qr` |
+| Layout to GDS at 3.0 ns (see "Place and route") | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, antenna, slew, capacitance and fanout violations, setup +315.8 ps at WC, hold +19.3 ps at BC, 477,923 cells and 5 macros | `make pnr-qr` |
+| Equivalence of the routed netlist with its layout input, which is the netlist above | proved | proved, register by register, 477,923 cells, 37 s | `make equiv-layout-qr` |
 | Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles | `make gls-qr` |
 
 ## Place and route
 
-The block passes 40,000 cells at any dot-unit count, because the slot store
-alone holds some 88,000 bits in flip-flops. The release layout therefore uses
-the routing configuration with four dot units (`make pnr DOTS=4`), with 16
-slots and every other resource as shipped. The OpenROAD flow scripts take the
+`kc_chol` passes 40,000 cells at any dot-unit count, because the slot store
+alone holds some 88,000 bits in flip-flops. Its release layout therefore
+uses the routing configuration with four dot units (`make pnr DOTS=4`), with
+16 slots and every other resource as shipped. `kc_qr` is laid out whole
+(`make pnr-qr`), from the netlist of `make synth-qr`, which keeps its units
+as modules for the equivalence proof. The OpenROAD flow scripts take the
 synthesized netlist to GDS at 3.0 ns, with setup timed at the slow (WC)
-corner and hold at the fast (BC) corner, and with the two landing-buffer
-macros placed. The port delays are taken against a virtual clock that stands
-for the clock at the external registers and follows the arrival of the clock
-at the registers inside from the floorplan on. The configuration is
-described in `syn/README.rst`.
+corner and hold at the fast (BC) corner, and with the macros placed: two
+landing buffers in `kc_chol`, and one landing buffer and four R-store
+register files in `kc_qr`. Both blocks have the same constraints. The port
+delays are taken against a virtual clock that stands for the clock at the
+external registers and follows the arrival of the clock at the registers
+inside from the floorplan on. The configuration is described in the layout
+configuration notes in `syn/`.
 
-Both layouts were made with these constraints from the RTL before the arbiter gained its QR parameters. The
-layouts of release 1.0, made from the RTL of the release with the port
-delays taken against the clock at its port, needed about 21,900 hold buffers
-with four units and met setup at WC with +229.7 ps (four units) and +94.9 ps
-(eight).
+The eight-unit layout of `kc_chol` comes from the RTL before the shared
+arbiter gained its QR parameters and was not made again. The layouts of
+release 1.0 of `kc_chol`, made with the port delays taken against the clock
+at its port, needed about 21,900 hold buffers with four units and met setup
+at WC with +229.7 ps (four units) and +94.9 ps (eight).
 
-| Figure | Target | Four dot units (release), virtual port clock | Eight dot units, virtual port clock |
-| --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +60.9 ps, 0 | +126.9 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +18.8 ps, 0 | +18.2 ps, 0 |
-| Setup worst slack, total negative slack, BC | no negative slack | +810.1 ps, 0 | +825.9 ps, 0 |
-| Hold worst slack, total negative slack, WC | no negative slack | +52.9 ps, 0 | +51.0 ps, 0 |
-| Hold buffers left by repair | none stated | 11,135 (7,495 at the clock tree step, 3,640 at global route) | 15,372 (8,767 and 6,605) |
-| Cells after synthesis | none stated | 579,530 | 645,519 |
-| Cells after routing (no fill or tap cells), macros | none stated | 655,752, 2 | 733,047, 2 |
-| Core area, utilization | none stated | 199,072 um2, 48.0% | 219,800 um2, 48.3% |
-| Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 |
-| Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory on four cores, machine shared with other jobs | none stated | 45.2 min, 8.4 GB | 29.6 min, 9.4 GB |
+| Figure | Target | `kc_chol`, four dot units (release) | `kc_chol`, eight dot units | `kc_qr` |
+| --- | --- | --- | --- | --- |
+| Setup worst slack, total negative slack, WC | no negative slack | +103.5 ps, 0 | +126.9 ps, 0 | +315.8 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +18.4 ps, 0 | +18.2 ps, 0 | +19.3 ps, 0 |
+| Setup worst slack, total negative slack, BC | no negative slack | +831.6 ps, 0 | +825.9 ps, 0 | +962.7 ps, 0 |
+| Hold worst slack, total negative slack, WC | no negative slack | +52.5 ps, 0 | +51.0 ps, 0 | +49.3 ps, 0 |
+| Hold buffers left by repair | none stated | 13,441 (7,161 at the clock tree step, 6,280 at global route) | 15,372 (8,767 and 6,605) | 10,258 (7,563 and 2,695) |
+| Cells after synthesis | none stated | 579,530 | 645,519 | 443,203 |
+| Cells after routing (no fill or tap cells), macros | none stated | 655,324, 2 | 733,047, 2 | 477,923, 5 |
+| Core area, utilization | none stated | 199,072 um2, 48.2% | 219,800 um2, 48.3% | 150,788 um2, 47.4% |
+| Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
+| Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
+| Run time and peak memory, machine shared with other jobs | none stated | 36.5 min, 8.3 GB (four cores) | 29.6 min, 9.4 GB (four cores) | 23.2 min, 6.8 GB (six cores) |
 
-Each figure was printed by `make pnr DOTS=4` or `make pnr DOTS=8`, the
-hold-buffer count as `hold_buffers`, and the cells after synthesis by `make
-synth DOTS=4` and `make synth`. In both layouts the worst setup path at WC
-runs from `pwdata_i` through the register file to `prdata_o` without a
-register, and carries hold buffers (see "Known issues").
+Each figure was printed by `make pnr DOTS=4`, `make pnr DOTS=8` or `make
+pnr-qr`, the hold-buffer count as `hold_buffers`, and the cells after
+synthesis by `make synth DOTS=4`, `make synth` and `make synth-qr`. In every
+layout the worst setup path at WC runs from `pwdata_i` through the register
+file to an APB output without a register, and carries hold buffers (see
+"Known issues").
 
 ## Known issues
 
@@ -354,9 +361,11 @@ QR engine:
   slots, 10 tags, 4 open records per client and rings of 8 entries. The
   full-size scheduler has no proof, and the deficit round robin and the
   share rules are checked by simulation only.
-- In both layouts the worst setup path at WC runs from `pwdata_i` through
-  the register file to an APB output without a register, and carries hold
-  buffers (see "Place and route").
+- The layout has the virtual port clock of `kc_chol`, with the same
+  consequences (see the Cholesky item on `clk_io` below): `clk_io` takes 244
+  and 504 ps in its routed constraints, and hold repair leaves 10,258
+  buffers. Its worst setup path at WC is the APB path from `pwdata_i` to
+  `prdata_o`, without a register, which carries hold buffers (+315.8 ps).
 - The layout flow removes registers whose outputs nothing reads, some 1,370
   of the 89,866 in the QR netlist, most of them in the descriptor queues of
   the register file. The routed netlist is still proved equal to the
@@ -395,15 +404,15 @@ Cholesky engine:
 - The port delays are taken against the virtual clock `clk_io`, which the
   router aligns with the arrival of `clk_i` at the registers. The clock
   reaches the registers of the block over a spread of about 350 ps, and
-  `clk_io` takes one early and one late latency for the whole block (348 and
-  691 ps in the routed constraints of the release layout, 397 and 760 ps
+  `clk_io` takes one early and one late latency for the whole block (342 and
+  681 ps in the routed constraints of the release layout, 397 and 760 ps
   with eight units). Hold from an input port is therefore checked against
   the earliest arrival, and a path straight from an input port to an output
   port against the earliest arrival at its start and the latest at its end.
-  Hold repair still leaves 11,135 buffers in the release layout (about
+  Hold repair still leaves 13,441 buffers in the release layout (about
   21,900 with the ports against `clk_i`) and 15,372 with eight units. The
   APB path from `pwdata_i` to `prdata_o`, which has no register, carries
-  some of them and sets the worst setup slack at WC in both layouts (+60.9
+  some of them and sets the worst setup slack at WC in both layouts (+103.5
   and +126.9 ps).
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
@@ -429,9 +438,9 @@ Cholesky engine:
 - The soak's register model takes a `WEIGHT` write as done when it is
   issued, before the APB port completes it, so a register check that reads
   `WEIGHT` in between would expect the new value too early. The four seeds
-  of `make soak-ci` do not meet that case. The QR soak holds a lock across both. The same
-  lock in the Cholesky soak changes its drawn traffic and figures, so it was
-  left out there.
+  of `make soak-ci` do not meet that case. The QR soak holds a lock across
+  both. The same lock in the Cholesky soak changes its drawn traffic and
+  figures, so it was left out there.
 - The test environment keeps the address range of a descriptor that ends
   with `BAD_DESC` or `WINDOW_ERR` until the entry is reused, and keeps
   forbidden ranges for the whole test, so a test must not point a bad
