@@ -3,7 +3,8 @@ Kaposvar-CHOL top-level test plan
 
 The top-level tests drive ``kc_chol`` through its APB and AXI ports only and
 compare everything the block writes with a transaction-level reference model.
-The model and the expected values are derived from ``doc/interface.rst`` alone.
+The model and the expected values are derived from the Kaposvar-CHOL
+interface specification alone.
 
 Testbench
 ---------
@@ -349,8 +350,8 @@ Solve tests
 -----------
 
 ``dv/tests/test_kc_solve.py`` runs the factor-and-solve opcode through the
-same environment. The model solves with the integer arithmetic of the solve
-section of ``doc/interface.rst``, so every solution, L row, reciprocal and
+same environment. The model solves with the integer arithmetic of the
+interface specification's section "Numerics of the solve", so every solution, L row, reciprocal and
 record is compared bit for bit. Each right-hand-side area is 512 bytes in the
 top 64 KiB of memory, and the vectors start at a random beat of it, so some
 reads of b cross a 256-byte boundary. Test matrices are built from a random

@@ -271,6 +271,7 @@ made again.
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
+| The same soak, seeds 1 to 30 | every seed passes | 30 of 30 seeds pass, 3,671 jobs, 2,807 records, 250 read and 219 write errors, 114 bad descriptors, 123 window errors, 170 halts, 103 disables, 41 resets, 1,401 weight writes, 929,945 cycles | `make soak-qr SEEDS=30` |
 | Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store (rows, exponent stages, exponent outcome, exponent arithmetic), RAM wrapper, back substitution, the issue arbiter under the QR parameters, and the scheduler at a reduced size (one record per job, ring order, no tag or slot held twice, kept slots free) | every proof passes, unbounded where induction closes | 9 of 9 unbounded, and the 6 cover runs reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
