@@ -92,10 +92,10 @@ endef
 equiv-layout:
 	$(call eq_layout_run,$(EQ_LAYOUT_GOLDEN),$(EQ_NETLIST),$(EQ_LAYOUT_DIR),kc_chol,$(EQ_LIBS))
 
-# the layout of kc_qr, from 1_2_yosys.v to 6_final.v of its results; the first line tells whether
-# the layout started from the netlist whose modules make equiv-qr proves
+# the layout of kc_qr, from 1_2_yosys.v to 6_final.v of its results; it fails unless the layout
+# started from the netlist whose modules make equiv-qr proves
 equiv-layout-qr:
 	@cmp -s $(EQ_QR_LAYOUT_RESULTS)/1_2_yosys.v $(EQ_QR_NETLIST) \
 	  && echo "eq: the layout started from $(EQ_QR_NETLIST)" \
-	  || echo "eq: the layout did not start from $(EQ_QR_NETLIST)"
+	  || { echo "eq: the layout did not start from $(EQ_QR_NETLIST), whose modules make equiv-qr proves"; exit 1; }
 	$(call eq_layout_run,$(EQ_QR_LAYOUT_RESULTS)/1_2_yosys.v,$(EQ_QR_LAYOUT_RESULTS)/6_final.v,$(EQ_QR_LAYOUT_DIR),kc_qr,$(EQ_QR_LIBS))
