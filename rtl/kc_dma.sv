@@ -10,6 +10,7 @@ module kc_dma
     input  logic                              desc_rd_req_valid_i,
     input  kc_desc_rd_req_t                   desc_rd_req_i,
     output logic                              desc_rd_req_ready_o,
+    output logic             [NumClients-1:0] desc_rd_drop_o,
     output logic                              desc_rd_beat_valid_o,
     output kc_desc_rd_beat_t                  desc_rd_beat_o,
     // matrix loads
@@ -99,6 +100,7 @@ module kc_dma
       .desc_rd_req_valid_i (desc_rd_req_valid_i),
       .desc_rd_req_i       (desc_rd_req_i),
       .desc_rd_req_ready_o (desc_rd_req_ready_o),
+      .desc_rd_drop_o      (desc_rd_drop_o),
       .desc_rd_beat_valid_o(desc_rd_beat_valid_o),
       .desc_rd_beat_o      (desc_rd_beat_o),
       .load_req_valid_i    (load_req_valid_i),

@@ -9,6 +9,7 @@ module kc_dma_rd
     input  logic                              desc_rd_req_valid_i,
     input  kc_desc_rd_req_t                   desc_rd_req_i,
     output logic                              desc_rd_req_ready_o,
+    output logic             [NumClients-1:0] desc_rd_drop_o,
     output logic                              desc_rd_beat_valid_o,
     output kc_desc_rd_beat_t                  desc_rd_beat_o,
     input  logic                              load_req_valid_i,
@@ -150,6 +151,7 @@ module kc_dma_rd
   kc_desc_rd_req_t desc_q;
   logic            desc_accept;
   logic            desc_grant;
+  logic            desc_drop;
 
   assign desc_rd_req_ready_o = !desc_valid_q;
   assign desc_accept         = desc_rd_req_valid_i && desc_rd_req_ready_o;
@@ -162,10 +164,17 @@ module kc_dma_rd
       if (desc_accept) begin
         desc_valid_q <= 1'b1;
         desc_q       <= desc_rd_req_i;
-      end else if (desc_grant) begin
+      end else if (desc_grant || desc_drop) begin
         desc_valid_q <= 1'b0;
       end
     end
+  end
+
+  // a read of a client that has stopped is dropped before it reaches the bus
+  assign desc_drop = desc_valid_q && !cfg_i[desc_q.client].enable;
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_drop
+    assign desc_rd_drop_o[c] = desc_drop && (desc_q.client == ClientW'(c));
   end
 
   // descriptor beats
@@ -318,7 +327,7 @@ module kc_dma_rd
   end
 
   assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
-  assign desc_want = desc_valid_q;
+  assign desc_want = desc_valid_q && !desc_drop;
   assign desc_grant = desc_want && ar_free && (!ctx_busy_q[DescCtx] || data_free_any);
   assign data_grant = burst_valid_q && !desc_want && ar_free && data_free_any;
   assign grant_ctx = (desc_grant && !ctx_busy_q[DescCtx]) ? ctx_t'(DescCtx) : data_ctx;
@@ -471,9 +480,11 @@ module kc_dma_rd
   `KC_ASSERT_KNOWN(land_wr_valid_known_a, land_wr_valid_o)
   `KC_ASSERT(ar_stable_a, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                           ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
-  `KC_ASSERT(desc_req_stable_a,
-             desc_rd_req_valid_i && !desc_rd_req_ready_o |=> desc_rd_req_valid_i && $stable
-             (desc_rd_req_i))
+  `KC_ASSERT(desc_req_stable_a, desc_rd_req_valid_i && !desc_rd_req_ready_o |=> !cfg_i[$past
+                                (desc_rd_req_i.client)].enable || desc_rd_req_valid_i && $stable
+                                (desc_rd_req_i))
+  `KC_ASSERT(desc_req_enabled_a, desc_rd_req_valid_i |-> cfg_i[desc_rd_req_i.client].enable)
+  `KC_ASSERT(desc_grant_enabled_a, desc_grant |-> cfg_i[desc_q.client].enable)
   `KC_ASSERT(load_req_stable_a,
              load_req_valid_i && !load_req_ready_o |=> load_req_valid_i && $stable(load_req_i))
   `KC_ASSERT(r_id_known_a, r_valid_q |-> !$isunknown({r_id_q, r_last_q, r_resp_q}))
@@ -560,5 +571,6 @@ module kc_dma_rd
   `KC_COVER(all_ctx_busy_c, &ctx_busy_q)
   `KC_COVER(desc_on_data_ctx_c, desc_grant && grant_ctx != ctx_t'(DescCtx))
   `KC_COVER(ar_stalled_c, m_axi_arvalid_o && !m_axi_arready_i)
+  `KC_COVER(desc_dropped_c, desc_drop)
 
 endmodule

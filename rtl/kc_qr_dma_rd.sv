@@ -11,6 +11,7 @@ module kc_qr_dma_rd
     input  logic                              desc_rd_req_valid_i,
     input  kc_desc_rd_req_t                   desc_rd_req_i,
     output logic                              desc_rd_req_ready_o,
+    output logic             [NumClients-1:0] desc_rd_drop_o,
     output logic                              desc_rd_beat_valid_o,
     output kc_desc_rd_beat_t                  desc_rd_beat_o,
     // jobs
@@ -245,9 +246,16 @@ module kc_qr_dma_rd
   logic desc_valid_q;
   kc_desc_rd_req_t desc_q;
   logic desc_issue;
+  logic desc_drop;
 
+  // a read of a client that has stopped is dropped before it reaches the bus
   assign desc_rd_req_ready_o = !desc_valid_q;
-  assign desc_issue = desc_valid_q && !ctx_busy_q[DescCtx] && ar_free;
+  assign desc_drop = desc_valid_q && !cfg_i[desc_q.client].enable;
+  assign desc_issue = desc_valid_q && !desc_drop && !ctx_busy_q[DescCtx] && ar_free;
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_drop
+    assign desc_rd_drop_o[c] = desc_drop && (desc_q.client == ClientW'(c));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +265,7 @@ module kc_qr_dma_rd
       if (desc_rd_req_valid_i && desc_rd_req_ready_o) begin
         desc_valid_q <= 1'b1;
         desc_q <= desc_rd_req_i;
-      end else if (desc_issue) begin
+      end else if (desc_issue || desc_drop) begin
         desc_valid_q <= 1'b0;
       end
     end
@@ -497,9 +505,11 @@ module kc_qr_dma_rd
   // handshakes
   `KC_ASSERT(ar_stable_a, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                           ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
-  `KC_ASSERT(desc_req_stable_a,
-             desc_rd_req_valid_i && !desc_rd_req_ready_o |=> desc_rd_req_valid_i && $stable
-             (desc_rd_req_i))
+  `KC_ASSERT(desc_req_stable_a, desc_rd_req_valid_i && !desc_rd_req_ready_o |=> !cfg_i[$past
+                                (desc_rd_req_i.client)].enable || desc_rd_req_valid_i && $stable
+                                (desc_rd_req_i))
+  `KC_ASSERT(desc_req_enabled_a, desc_rd_req_valid_i |-> cfg_i[desc_rd_req_i.client].enable)
+  `KC_ASSERT(desc_issue_enabled_a, desc_issue |-> cfg_i[desc_q.client].enable)
   `KC_ASSERT(
       desc_req_boundary_a,
       desc_rd_req_valid_i |-> 32'(desc_rd_req_i.addr[BoundaryW-1:BeatOffsetW]) + 32'(desc_rd_req_i.len) < 32'(MaxBurst))
@@ -576,6 +586,7 @@ module kc_qr_dma_rd
       pick_go && slot_q[pick_slot].phase == PhaseScan && slot_q[pick_slot].next_row < QrRowsW'(QrLandEntries) && slot_q[pick_slot].next_row + QrRowsW'(pick_len) > QrRowsW'(QrLandEntries))
   `KC_COVER(interleaved_c, r_take && !m_axi_rlast_i ##1 r_take && m_axi_rid_i != $past(m_axi_rid_i))
   `KC_COVER(ar_stalled_c, m_axi_arvalid_o && !m_axi_arready_i)
+  `KC_COVER(desc_dropped_c, desc_drop)
   `KC_COVER(done_and_err_c, rd_done_valid_o && rd_done_o.err)
 `endif
 

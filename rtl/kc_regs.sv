@@ -38,9 +38,10 @@ module kc_regs
 
     output kc_client_cfg_t [NumClients-1:0] cfg_o,
 
-    output logic            desc_rd_req_valid_o,
-    output kc_desc_rd_req_t desc_rd_req_o,
-    input  logic            desc_rd_req_ready_i,
+    output logic                             desc_rd_req_valid_o,
+    output kc_desc_rd_req_t                  desc_rd_req_o,
+    input  logic                             desc_rd_req_ready_i,
+    input  logic            [NumClients-1:0] desc_rd_drop_i,
 
     input logic             desc_rd_beat_valid_i,
     input kc_desc_rd_beat_t desc_rd_beat_i,
@@ -163,7 +164,7 @@ module kc_regs
   assign parse_beat_o = beat_data_q;
 
   // client ring engines
-  logic [NumClients-1:0] fetch_valid, fetch_take;
+  logic [NumClients-1:0] fetch_valid, fetch_take, fetch_drop;
   logic [NumClients-1:0][AddrW-1:0] fetch_addr;
   logic [NumClients-1:0][ LenW-1:0] fetch_len;
 
@@ -185,6 +186,7 @@ module kc_regs
         .fetch_addr_o   (fetch_addr[c]),
         .fetch_len_o    (fetch_len[c]),
         .fetch_take_i   (fetch_take[c]),
+        .fetch_drop_i   (fetch_drop[c]),
         .beat_valid_i   (beat_valid_q && (beat_client_q == ClientW'(c))),
         .beat_check_i   (parse_check_i),
         .beat_payload_i (parse_payload_i),
@@ -205,6 +207,7 @@ module kc_regs
   logic [ClientW-1:0] rr_q;
   logic [ClientW-1:0] pick;
   logic pick_valid, load;
+  logic req_drop;
   logic req_valid_q;
   kc_desc_rd_req_t req_q;
 
@@ -219,10 +222,13 @@ module kc_regs
     end
   end
 
-  assign load = pick_valid && (!req_valid_q || desc_rd_req_ready_i);
+  // a request of a client that has stopped since it was taken is withdrawn here
+  assign req_drop = req_valid_q && !cfg_o[req_q.client].enable;
+  assign load = pick_valid && (!req_valid_q || desc_rd_req_ready_i || req_drop);
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_take
     assign fetch_take[c] = load && (pick == ClientW'(c));
+    assign fetch_drop[c] = (req_drop && (req_q.client == ClientW'(c))) || desc_rd_drop_i[c];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,21 +243,23 @@ module kc_regs
         req_q.client <= pick;
         req_q.addr <= fetch_addr[pick];
         req_q.len <= fetch_len[pick];
-      end else if (desc_rd_req_ready_i) begin
+      end else if (desc_rd_req_ready_i || req_drop) begin
         req_valid_q <= 1'b0;
       end
     end
   end
 
-  assign desc_rd_req_valid_o = req_valid_q;
+  assign desc_rd_req_valid_o = req_valid_q && !req_drop;
   assign desc_rd_req_o = req_q;
 
   // assertions
   localparam int unsigned BoundaryMask = BurstBoundary - 1;
 
-  `KC_ASSERT(regs_desc_req_hold_a,
-             desc_rd_req_valid_o && !desc_rd_req_ready_i |=> desc_rd_req_valid_o && $stable
-             (desc_rd_req_o))
+  `KC_ASSERT(
+      regs_desc_req_hold_a,
+      desc_rd_req_valid_o && !desc_rd_req_ready_i |=> req_drop || desc_rd_req_valid_o && $stable
+      (desc_rd_req_o))
+  `KC_ASSERT(regs_drop_once_a, req_drop |-> !desc_rd_drop_i[req_q.client])
   `KC_ASSERT(
       regs_desc_req_boundary_a,
       desc_rd_req_valid_o |-> (32'(desc_rd_req_o.addr) & BoundaryMask) + (32'(desc_rd_req_o.len) + 1) * DescBytes <= BurstBoundary)
@@ -264,5 +272,6 @@ module kc_regs
   `KC_ASSERT_KNOWN(regs_irq_known_a, irq_o)
   `KC_COVER(regs_desc_req_stall_c, desc_rd_req_valid_o && !desc_rd_req_ready_i)
   `KC_COVER(regs_slverr_c, pslverr_o)
+  `KC_COVER(regs_req_dropped_c, req_drop)
 
 endmodule

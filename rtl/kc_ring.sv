@@ -25,6 +25,7 @@ module kc_ring
     output logic [AddrW-1:0] fetch_addr_o,
     output logic [ LenW-1:0] fetch_len_o,
     input  logic             fetch_take_i,
+    input  logic             fetch_drop_i,
 
     input logic                          beat_valid_i,
     input kc_desc_check_t                beat_check_i,
@@ -291,6 +292,9 @@ module kc_ring
       inflight_d = 1'b1;
     end
 
+    // a taken request that was withdrawn before it reached the bus returns no beats
+    if (fetch_drop_i) inflight_d = 1'b0;
+
     if (check_valid) begin
       reserved_d  = reserved_q - BurstW'(1);
       burst_idx_d = burst_idx_q + RingIdxW'(1);
@@ -530,6 +534,8 @@ module kc_ring
   `KC_ASSERT(ring_head_behind_disp_a, rec_ack_valid_i |-> head_q != disp_q)
   `KC_ASSERT(ring_one_fetch_a, prepare |-> !pending_q && !inflight_q)
   `KC_ASSERT(ring_take_pending_a, fetch_take_i |-> pending_q)
+  `KC_ASSERT(ring_drop_stopped_a, fetch_drop_i |-> inflight_q && !enable_q && !pending_q)
+  `KC_ASSERT(ring_drop_no_beat_a, fetch_drop_i |-> !beat_valid_i && !check_valid)
   `KC_ASSERT(ring_fetch_held_a, pending_q && !fetch_take_i && !stop |=> pending_q)
   `KC_ASSERT(ring_fetch_addr_stable_a, pending_q |=> $stable(fetch_addr_o))
   `KC_ASSERT(ring_fetch_len_stable_a, pending_q |=> $stable(fetch_len_o))
@@ -540,6 +546,7 @@ module kc_ring
   `KC_ASSERT_KNOWN(ring_irq_known_a, irq_o)
   `KC_COVER(ring_queue_full_c, count_q == QueueCountW'(DescQueueDepth))
   `KC_COVER(ring_stop_inflight_c, stop && inflight_q)
+  `KC_COVER(ring_fetch_dropped_c, fetch_drop_i)
   `KC_COVER(ring_halt_fetch_c, halt_fetch)
   `KC_COVER(ring_halt_record_c, halt_record)
   `KC_COVER(ring_pop_on_disable_c, pop && disable_write)

@@ -108,6 +108,7 @@ module tb_kc_qr_dma;
   logic desc_rd_req_valid;
   kc_desc_rd_req_t desc_rd_req;
   logic desc_rd_req_ready;
+  logic [NumClients-1:0] desc_rd_drop;
   logic desc_rd_beat_valid;
   kc_desc_rd_beat_t desc_rd_beat;
   logic bind_valid;
@@ -191,6 +192,7 @@ module tb_kc_qr_dma;
       .desc_rd_req_valid_i (desc_rd_req_valid),
       .desc_rd_req_i       (desc_rd_req),
       .desc_rd_req_ready_o (desc_rd_req_ready),
+      .desc_rd_drop_o      (desc_rd_drop),
       .desc_rd_beat_valid_o(desc_rd_beat_valid),
       .desc_rd_beat_o      (desc_rd_beat),
       .bind_valid_i        (bind_valid),
