@@ -47,8 +47,16 @@ set derate(kc_chol) 0.10
 set derate(kc_qr) 0.15
 set_layout_estimate -figures [list derate $derate($block)]
 
+# The order in which gates are met. kc_chol takes draw 1, because with draw 0 the lanes of its
+# scale multipliers missed the clock in the netlist by 86 ps. KC_SYNTH_SEED draws another for a trial.
+set seed(kc_chol) 1
+set seed(kc_qr) 0
+if {[info exists ::env(KC_SYNTH_SEED)]} {
+  set seed($block) $::env(KC_SYNTH_SEED)
+}
+
 read_sdc syn/kc_block.sdc
-synthesize -stages $out_dir/stages
+synthesize -seed $seed($block) -stages $out_dir/stages
 
 # results
 write_netlist $out_dir/$top.v
