@@ -173,6 +173,31 @@ complete when its marker reaches the head. The scheduler then requests the
 record. Records of a client leave in ring order on the client's own AXI ID,
 and the ring engine advances ``HEAD`` for each record response.
 
+Descriptor fetch
+----------------
+
+A ring engine has one descriptor read at a time. It prepares the read when at
+least eight places of its queue are free and offers it until the register file
+takes it. The register file takes one request at a time from the four rings
+in round robin into its request stage, which drives ``desc_rd_req``. The DMA
+takes the request into its descriptor stage, where it waits for a read ID
+(context 0, or a free data context while 0 is busy) and for the AR
+register. The ring counts the read as in flight from the take until its last
+beat has been checked. Every beat passes the DMA's R register, the register
+file's beat register and the ring's parse register, so the ring checks it in
+the cycle that ends on the third edge after its R handshake.
+
+A stop, which is a disable or a halt, withdraws the client's read at every
+stage before AR. On the edge of the stop the ring drops a request that the
+register file has not taken. The request stage and the descriptor stage each
+drop a request whose client's registered ``ENABLE`` is 0, in the cycle after
+the edge of the stop, and report the drop to the ring (the request stage
+directly, the DMA on ``desc_rd_drop``), which clears its in-flight state. The
+client can therefore be drained one edge after the stop. A request granted
+to AR in the cycle that ends on the edge of the stop is already in the AR
+register and goes out. Its beats reach the ring after the stop and are
+dropped there, and the last of them clears the in-flight state.
+
 Unit interfaces
 ---------------
 
@@ -190,7 +215,12 @@ the receiver always accepts.
    * - ``desc_rd_req``, ``desc_rd_beat``
      - regs, DMA
      - valid/ready, event
-     - One burst of up to eight ring entries, one beat per entry
+     - One burst of up to eight ring entries, one beat per entry. A request
+       of a stopped client is withdrawn before it is accepted.
+   * - ``desc_rd_drop``
+     - DMA, regs
+     - event
+     - A request of a stopped client dropped in the DMA, one bit per client
    * - ``desc``
      - regs, scheduler
      - level and pop

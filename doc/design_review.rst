@@ -10,7 +10,8 @@ R-21 were found by the measured targets after the design was built. The
 changed design (the solve opcode, the deeper prefetch queue and the line
 writes) was reviewed again in the same way, which gave R-22 to R-25. The issue
 passes of a reduced dot-unit count were reviewed the same way and gave R-26
-on.
+to R-31. R-32 was found after the design was built and applies to both
+blocks.
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +269,23 @@ on.
        sequencer and the dot array refuse any count other than 8, 4, 2 or 1
        at elaboration.
      - ``make lint`` at every count.
+   * - R-32
+     - Client 0 was disabled 3 cycles after a doorbell while the other
+       clients' slow reads held all 16 read IDs. Its descriptor read of six
+       entries, waiting in the DMA for an ID, rose on AR 141 cycles after the
+       disable, and ``DRAINED`` waited for its beats. A read waiting in the
+       register file's request stage went out in the same way, in both
+       blocks.
+     - medium
+     - The request stage of the register file and the descriptor stage of
+       the DMA drop a request whose client is no longer enabled and report
+       it to the ring, which clears its in-flight state. No descriptor read
+       of a stopped client rises on AR after the edge of the stop, and the
+       specification gives the edge of ``DRAINED``.
+     - ``test_disable_with_fetch_waiting`` and
+       ``test_halt_with_fetch_waiting`` (``make test-clients``), and
+       ``test_qr_disable_with_fetch_waiting`` and
+       ``test_qr_halt_with_fetch_waiting`` (``make test-qr-clients``).
 
 QR engine
 ---------
@@ -462,9 +480,9 @@ held (1.538 for the weight-1 client at 8:4:2:1).
        ``board_youngest_steps_c``, and the assertions that the skid never
        overflows and that a move reads only a landed entry.
    * - QR-21
-     - At 8:4:2:1 with the idle client at weight 1, its 32 x 8 job needs 285
-       issues at one cycle in 15, about 4,275 cycles, against about 2,350 on
-       an idle engine, which is 1.9 times against 1.5.
+     - At 8:4:2:1 with the idle client at weight 1, its 32 x 8 job needs 287
+       issues at one cycle in 15, about 4,305 cycles, against about 2,350 on
+       an idle engine, which is 1.8 times against 1.5.
      - high
      - A slot whose client holds no other slot is served ahead of the
        weighted pick. It gains at most one slot's rate, and a saturating
@@ -485,10 +503,10 @@ held (1.538 for the weight-1 client at 8:4:2:1).
        zero on every seed, and ``test_qr_traffic_held_client``
        (``make test-qr-traffic``).
    * - QR-23
-     - The budgets counted 257 issues for a 32 x 8 solve where moves, loads,
-       reciprocals, back steps and writeback reads make 285, eight chains per
-       row where the move makes nine, and a doubled offer for every problem,
-       while n of 1 and 2 gain little.
+     - The budgets counted 257 issues for a 32 x 8 solve where moves, rotation
+       steps, reciprocals, the root, the exponents, back steps and writeback
+       reads make 287, eight chains per row where the move makes nine, and a
+       doubled offer for every problem, while n of 1 and 2 gain little.
      - low
      - Budgets corrected to about 19,500 cycles for the batch and about
        2,350 for the idle latency. A client still short of ready operations

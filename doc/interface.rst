@@ -102,15 +102,13 @@ Clock and reset
 ---------------
 
 ``rst_ni`` is asserted asynchronously and released through a two-stage
-synchronizer inside the block, so the block leaves reset on the second rising
-edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low or the
-synchronizer has not yet released, ``pready_o``, every AXI valid and ready
-output and every ``irq_o`` bit are low. No port therefore accepts a transfer
-while the logic behind it is in reset.
-
-An APB transfer that is in its access phase when the block leaves reset is
-completed with wait states and is carried out. An APB access that starts in
-the first cycle after ``rst_ni`` rises therefore succeeds.
+synchronizer inside the block. The registers first change on the third rising
+edge of ``clk_i`` after ``rst_ni`` rises. While ``rst_ni`` is low or before
+that edge, ``pready_o``, every AXI valid and ready output and every ``irq_o``
+bit are low, so no port accepts a transfer while the logic behind it is in
+reset. ``pready_o`` is high from that edge on, so an access phase that starts
+earlier is completed with wait states and is carried out. An APB access that
+starts in the first cycle after ``rst_ni`` rises therefore succeeds.
 
 Reset returns every register to its reset value and disables every client.
 Work in flight is discarded and no record is written for it. The system must
@@ -120,9 +118,9 @@ middle of a burst leaves that burst unfinished.
 APB and registers
 -----------------
 
-The APB port is an APB4 subordinate without wait states once reset has been
-released. ``pready_o`` is high in every access phase. Every access is a full
-32-bit word. A write whose ``pstrb_i`` is not ``4'hf`` is refused.
+The APB port is an APB4 subordinate without wait states from the third rising
+edge on. Every access is a full 32-bit word. A write whose ``pstrb_i`` is not
+``4'hf`` is refused.
 
 A refused access returns ``pslverr_o`` high and has no effect. A refused read
 returns zero. The rules that refuse an access are given in the access column
@@ -254,7 +252,10 @@ The access rules are as follows.
 * A write to ``WIN_BASE``, ``WIN_LIMIT`` or ``WEIGHT`` without the privileged
   flag is refused. Reads need no privilege.
 * A write of ``RING_SIZE`` outside 2 to 4096, of ``WEIGHT`` outside 1 to 15,
-  or of ``TAIL`` at or above ``RING_SIZE``, is refused.
+  or of ``TAIL`` at or above ``RING_SIZE``, is refused. These ranges are
+  checked on the whole written word, so ``WEIGHT`` 0x13, ``RING_SIZE``
+  0x2005 and ``TAIL`` 0x1003 are refused. Other writes ignore bits outside
+  the fields, which read as zero.
 * A write of ``CTRL`` with ``ENABLE`` set is refused unless the client is
   drained and the whole ring, ``RING_BASE`` to ``RING_BASE + 32 *
   RING_SIZE``, lies inside the window. A write that sets ``ENABLE`` on a
@@ -264,8 +265,7 @@ The access rules are as follows.
 * A write to ``RING_BASE`` or ``RING_SIZE`` sets ``HEAD``, ``TAIL`` and the
   fetch and dispatch positions to 0, sets the phase to 1, and clears
   ``HALTED``, ``HALT_CAUSE`` and ``FAIL_INDEX``.
-* A write of 1 to a bit of ``IRQ_STATUS`` clears it. A bit that is set by
-  the hardware in the same cycle stays set.
+* A write of 1 to a bit of ``IRQ_STATUS`` clears it.
 
 ``STATUS.DRAINED`` is 1 when the client is not enabled and nothing of the
 client is outstanding in the block: no descriptor fetch, no dispatched job and
@@ -277,6 +277,38 @@ becomes drained after being enabled.
 
 ``irq_o[c]`` is high while any bit of client ``c``'s ``IRQ_STATUS`` is set
 together with its bit in ``IRQ_ENABLE``.
+
+The hardware changes a client's state on the rising edges of ``clk_i`` given
+below. Edge 0 is the edge of the AXI handshake or the edge that completes the
+APB access, and edge k is the k-th rising edge after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Edge
+     - Change
+   * - Accepted APB write
+     - 0
+     - The register takes the written value, with the effects given in the
+       access rules. A write of ``CTRL`` with ``ENABLE`` clear stops the
+       client (section "Disable and drain").
+   * - B handshake of a record
+     - 1
+     - ``HEAD`` advances and ``IRQ_STATUS.DONE`` is set.
+   * - B handshake of a record with ``BRESP`` SLVERR or DECERR, client not
+       halted
+     - 1
+     - In addition, ``ENABLE`` is cleared, and ``HALTED``, ``HALT_CAUSE`` 2,
+       ``FAIL_INDEX`` and ``IRQ_STATUS.ERROR`` are set.
+   * - R handshake of a descriptor beat with ``RRESP`` SLVERR or DECERR,
+       ``ENABLE`` still set after edge 2
+     - 3
+     - ``ENABLE`` is cleared, and ``HALTED``, ``HALT_CAUSE`` 1,
+       ``FAIL_INDEX`` and ``IRQ_STATUS.ERROR`` are set.
+   * - The client becomes drained
+     - section "Disable and drain"
+     - ``STATUS.DRAINED`` and ``IRQ_STATUS.DRAINED`` are set.
 
 Rings, descriptors and records
 ------------------------------
@@ -544,14 +576,16 @@ Scheduling and AXI traffic
 Each dispatched job takes a job tag. There are 48 tags and a client holds at
 most 40. A client may take a tag only while the free tags left after taking
 it still number at least the sum, over the other clients, of ``2 - h`` for
-every client that holds h < 2 tags. A job
-keeps its tag until its record write has been issued. Jobs run in up to 16
-slots, and jobs of all clients share the slots and the dot units by weight.
-A client's share of the dot units is counted in issue cycles. A build with
-fewer than eight dot units issues a column in several passes, and every pass
-counts as one issue cycle. The results of a job (L, reciprocals, solutions,
-``SAT``, status and the ``NOT_PD`` column) are identical for every dot-unit
-count, and only the timing differs. The order in which different jobs' reads
+every client that holds h < 2 tags. A tag is free again in the cycle the DMA
+takes the job's record. Up to five records of all clients then wait in the
+DMA before their address is on AW, so a client can be seen on the ports with
+up to 45 dispatched jobs whose records are not yet on AW, and all clients
+with 53. Jobs run in up to 16 slots, and jobs of all clients share the slots
+and the dot units by weight. A client's share of the dot units is counted in
+issue cycles. A build with fewer than eight dot units issues a column in
+several passes, and every pass counts as one issue cycle. The results of a
+job (L, reciprocals, solutions, ``SAT``, status and the ``NOT_PD`` column)
+are identical for every dot-unit count, and only the timing differs. The order in which different jobs' reads
 and writes appear on AXI is free.
 
 Reads
@@ -610,39 +644,58 @@ Errors
      - The client halts with ``HALT_CAUSE`` 2 and ``FAIL_INDEX`` set to the
        entry of the first failed record.
 
-A halted client stops fetching and dispatching at once and sets ``HALTED``
-and ``IRQ_STATUS.ERROR``. Descriptors already fetched and not yet dispatched
-are dropped. Jobs already dispatched run to completion and their records are
-written, and ``HEAD`` advances over every record whose response returns,
-failed or not. ``CTRL.ENABLE`` is cleared. The client then drains as after a
-disable, and software can reconfigure it and set ``ENABLE`` again, which
+A halt clears ``CTRL.ENABLE`` and sets ``HALTED`` and ``IRQ_STATUS.ERROR`` on
+the edge given in section "Client registers". It stops the client as a disable
+does, with the edge of the halt as the edge of the stop (section "Disable and
+drain"). ``HEAD`` advances over every record whose response returns, failed or
+not. Software can then reconfigure the client and set ``ENABLE`` again, which
 clears ``HALTED`` and ``HALT_CAUSE`` and restarts fetching at the first entry
 that was not dispatched. ``FAIL_INDEX`` keeps its value until the ring is
-reconfigured. A descriptor read error that arrives after the client was
-disabled is dropped and does not halt it, and a record error on a client that
-is already halted keeps the first cause and index. Other clients
-are not affected.
+reconfigured. A descriptor read error on a client that is no longer enabled
+is dropped and does not halt it, and a record error on a client that is
+already halted keeps the first cause and index. Other clients are not
+affected.
 
 Disable and drain
 -----------------
 
-Writing ``CTRL.ENABLE`` to 0 stops the client's descriptor fetching at once.
-Descriptor beats that arrive in the cycle of the disable write or afterwards
-are dropped, and descriptors fetched
-but not yet dispatched are dropped. A descriptor dispatched in the same cycle
-as the disable write is kept. Dispatched jobs run to completion and write
-their records. When nothing of the client is outstanding, ``DRAINED`` and
-``IRQ_STATUS.DRAINED`` are set. Setting ``ENABLE`` again restarts fetching at
-the first entry that was not dispatched, with the current ``TAIL``.
+A write of ``CTRL`` with ``ENABLE`` clear stops the client, and so does a
+halt. The edge of the stop is the edge on which ``ENABLE`` falls, which is the
+edge that completes the write or the edge of the halt. From that edge on the
+client fetches and dispatches nothing. Every descriptor that was not dispatched
+by then is dropped, also one whose beats are still to come. A descriptor
+dispatched in the cycle that ends on the edge of the stop is kept. Dispatched
+jobs run to completion and write their records.
 
-While the other clients keep the block fully loaded, every job of a disabled
-client that holds a slot releases it within 2,048 cycles of the disable, or of
-entering its slot if that is later (16,384 / D cycles in a build with D dot
-units), not counting the cycles in which at least
-one of the client's reads or writes is outstanding at the memory (from the
-address handshake to the last read beat or the write response). The client
-is drained when every job it had dispatched has written its record, so the
-drain time grows with the number of dispatched jobs, up to 40.
+No descriptor read of the client rises on AR after the edge of the stop, and
+one already on AR completes with its beats dropped. A read granted to AR in
+the cycle that ends on the edge of the stop rises on AR on that edge and is
+completed in this way.
+
+``DRAINED`` and ``IRQ_STATUS.DRAINED`` are set on the latest of these edges
+that applies:
+
+* the edge of the stop, or the edge after it when a descriptor read of the
+  client was waiting for AR in the register file's request stage or in the
+  DMA,
+* the second edge after the B handshake of the client's last record,
+* the third edge after the R handshake of the last beat of a descriptor read
+  that was on AR.
+
+Setting ``ENABLE`` again restarts fetching at the first entry that was not
+dispatched, with the current ``TAIL``.
+
+While the other clients keep the block fully loaded, a job of a stopped client
+that holds a slot releases it within 2,048 cycles (16,384 / D in a build with
+D dot units) of the later of the edge of the stop and the cycle it entered the
+slot. The cycles in which one of the client's reads or writes is outstanding
+at the memory (from the address handshake to the last read beat or the write
+response) are not counted. A job enters its slot after the last read beat of
+its A and, for a solve, of its right-hand sides, and it leaves the slot before
+its record rises on AW, but neither point can be seen at the ports. No bound is
+given for the whole drain, because a job can wait for a slot that jobs of
+other clients hold. The client is drained when every job it had dispatched,
+up to 40, has written its record, so the drain time grows with their number.
 
 Requests that meet
 ------------------
@@ -652,12 +705,14 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - APB write of ``IRQ_STATUS`` and a hardware event on the same bit
-     - The bit is set after the cycle.
+   * - APB write of 1 to an ``IRQ_STATUS`` bit that completes on the edge on
+       which the hardware sets the bit
+     - The bit stays set.
    * - APB write of ``TAIL`` and a descriptor fetch decision in one cycle
      - The fetch uses the old ``TAIL``, and the new value is seen in the next cycle.
-   * - APB read of ``HEAD`` and a record response in one cycle
-     - The read returns the value before the response.
+   * - APB read that completes on the edge on which the hardware changes the
+       register, such as ``HEAD`` one edge after a record's B handshake
+     - The read returns the value before that edge.
    * - Disable write and a dispatch of that client in one cycle
      - The dispatch wins and the job runs to completion.
    * - Write of ``EPSILON`` while jobs of that client run

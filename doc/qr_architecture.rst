@@ -337,7 +337,7 @@ Jobs of a client bind in ring order, so the earliest job is the one bound
 first, and it goes first because its record holds back every later record of
 the client. Without the lone rule a
 lone 32 x 8 job of the weight-1 client at 8:4:2:1 would get one cycle in 15,
-about 4,275 cycles for its 285 issues, against about 2,350 cycles on an idle
+about 4,305 cycles for its 287 issues, against about 2,350 cycles on an idle
 engine. The rule gives a client at most one slot's rate, about one sixth of the
 issue cycles, and never applies to a saturating client, which holds two
 slots or more.
@@ -410,8 +410,15 @@ DMA and AXI
 -----------
 
 Reads use 16 contexts, each one burst of at most eight beats with ARID equal
-to the context number, and context 15 is kept for descriptor fetches. The
-landing buffer is one 256 x 256 single-port RAM behind ``kc_ram_sp``, 16
+to the context number, and context 15 is kept for descriptor fetches. A
+descriptor request waits in the DMA's descriptor stage for context 15 and the
+AR register, and a stop withdraws it there and in the register file's request
+stage as in ``kc_chol`` (Kaposvar-CHOL architecture, section "Descriptor
+fetch"). Descriptor beats go from the R channel to the register file without
+a register, so the ring checks a beat in the cycle that ends on the second
+edge after its R handshake, one edge earlier than in ``kc_chol``.
+
+The landing buffer is one 256 x 256 single-port RAM behind ``kc_ram_sp``, 16
 entries per slot. A move's read at I+20 is reserved when the move issues
 and has the port. A read-data beat that meets a reserved read goes into a
 one-entry skid buffer, and ``rready`` is low while the skid is full, so four
@@ -509,5 +516,6 @@ level with the 100-cycle memory. None is set from a result.
        with a positive diagonal
      - every element within 2 LSB for at least 99% of problems
    * - Residual norm
-     - the same problems, against float64
+     - the same problems, with b scaled like A (its largest element that of
+       A), against float64
      - within 2 LSB

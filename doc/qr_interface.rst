@@ -56,11 +56,18 @@ the table below.
        tags (64), [31:24] clients (4)
    * - ``EPSILON`` (client offset 0x24)
      - [15:0] rank threshold, unsigned, in units of one LSB of A
+   * - Descriptor read error and the last beat of a descriptor read
+       (sections "Client registers" and "Disable and drain")
+     - The halt, and ``DRAINED`` after the last beat, come on edge 2 after
+       the R handshake of the beat instead of edge 3, and a read error halts
+       the client only if ``ENABLE`` is still set after edge 1.
    * - Drain bound (section "Disable and drain")
-     - 57,344 cycles per job of the disabled client that holds a slot,
+     - 57,344 cycles per job of the stopped client that holds a slot,
        counted as in ``kc_chol``, with at most 48 dispatched jobs. Cycles in
        which the job waits for a read ID or a place in the write-data buffer
-       that other clients' requests hold are not counted either.
+       that other clients' requests hold are not counted either. A job holds
+       its slot from before the first read of its rows until before its
+       record rises on AW.
 
 Descriptor
 ----------
@@ -355,11 +362,15 @@ Scheduling and AXI traffic
 
 Job tags follow the rule of ``kc_chol`` (Kaposvar-CHOL interface
 specification, section "Scheduling and AXI traffic") with 64 tags, at most
-48 held by one client. Jobs run in 16 slots, and a client's share is
-counted in issue cycles. Every cycle in which an operation of a client's job
-is issued is charged to that client's deficit, and a descriptor refused
-before dispatch is charged one issue. The order in which different jobs'
-reads and writes appear on AXI is free.
+48 held by one client. A tag is free again in the cycle the DMA takes the
+job's record into its record stage, which holds one record of any client
+until the write channel takes it. The record appears on AW one or more
+cycles later, so a client can be seen on the ports with up to 49 bound jobs
+whose records are not yet on AW, and all clients with 65. Jobs run in 16
+slots, and a client's share is counted in issue cycles. Every cycle in which
+an operation of a client's job is issued is charged to that client's deficit,
+and a descriptor refused before dispatch is charged one issue. The order in
+which different jobs' reads and writes appear on AXI is free.
 
 Slots
 ~~~~~
@@ -398,11 +409,26 @@ loaded holds two slots or more, so the rule never applies to saturating
 clients. The third rule serves first the job whose record holds back the
 client's later records.
 
-A tag is free again in the cycle the DMA takes the job's record into its
-record stage, which holds one record of any client until the write channel
-takes it. The record appears on AW one or more cycles later, so a client can
-be seen on the ports with 49 bound jobs whose records are not yet on AW,
-never more.
+A job takes one issue cycle for each operation below, so its count follows
+from its input and the arithmetic of section "Numerics".
+
+* One for each row of ``[A | b]``, which moves the row into a row context,
+  or adds the residual term of a row whose elements of A are all zero.
+* One for each step of section "Rotation" with ``v_j`` not zero, which loads
+  or rotates an R row. A step with ``v_j = 0`` issues nothing, and a row
+  takes no further step once it is consumed or its elements of A are all
+  zero.
+* One for the residual root, one for the output exponents and n for the
+  writeback of R.
+* With ``OPCODE`` 1, for a problem that is not rank-deficient, n for the
+  reciprocals, n for the back substitution and one for the writeback of x.
+
+When no ``v_j`` of any step is zero, row i takes ``min(i + 1, n)`` steps, so
+a problem with m >= n takes ``m + mn - n(n - 1)/2 + n + 2`` issue cycles with
+``OPCODE`` 0 and ``2n + 1`` more with ``OPCODE`` 1, for example 270 and 287
+for 32 x 8. Zero elements only remove operations, and no job takes more than
+``(m + 3)(n + 1)``. A job that ends ``READ_ERR`` issues nothing after its
+error is reported.
 
 Weight changes
 ~~~~~~~~~~~~~~

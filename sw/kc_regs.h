@@ -61,7 +61,6 @@
 #define KC_HALT_NONE              0u
 #define KC_HALT_FETCH_ERR         1u
 #define KC_HALT_RECORD_ERR        2u
-#define KC_HALT_RING_WINDOW       3u
 
 /* ring and window */
 #define KC_ADDR_ALIGN_MASK        0xFFFFFFE0u

@@ -266,7 +266,7 @@ made again.
 | Cycles in which a client had a job waiting for dispatch and no free tag, every share run | 0 | 0 in every run and for every client | `make qr-fairness`, `make qr-share` |
 | Open records of one client while its write responses are held | 32 | 32, while the other three clients completed 16 jobs each | `make test-qr-traffic` |
 | R and z within 2 LSB of float64 QR, 1,024 problems with condition number up to 1,000 and scales from single digits to full range | 99% of problems | 100% (largest error 0.93 LSB) | `make qr-accuracy` |
-| Residual norm against float64, the same problems | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
+| Residual norm against float64, the same problems with b scaled like A (its largest element that of A) | within 2 LSB | largest error 0.81 LSB | `make qr-accuracy` |
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
