@@ -580,7 +580,7 @@ Four-client tests
 The tests in ``dv/tests/test_kc_clients.py`` run all four clients at once and
 cover isolation, the error and halt paths, disable and drain, write ordering,
 reset under load, job tags and the per-client access rules. They run with
-``make test-clients`` in ``build/clients/`` in about three minutes.
+``make test-clients`` in ``build/clients/`` in about nine minutes.
 
 Layout
 ~~~~~~
@@ -701,6 +701,36 @@ Tests
        posts 20. Each of clients 0 to 2 must still have at least eight
        records to write when client 3 drains, so the block was loaded for the
        whole drain.
+   * - ``test_disable_with_fetch_waiting``
+     - 114
+     - Rings of 64 entries at weight 1. Clients 1 to 3 keep 16 order-16 jobs
+       queued each, and their reads are answered after 250 cycles, those of
+       client 0 after 3. The memory drives each write response in the cycle
+       after its write. Once client 0 has run one job in entry 0, reads of
+       clients 1 to 3 issued up to the stop are answered 400 cycles later
+       still, so every read ID is in use from the ``TAIL`` write to the stop
+       edge, which the test requires. Entries 1 to 10 are then posted with
+       ``TAIL`` 11, and ``CTRL`` is written to 0 starting 0, 1, 2, 3, 5, 8,
+       12, 16 or 24 cycles after the ``TAIL`` write completes, one run for
+       each. The stop edge is the edge that completes the ``CTRL`` write. No
+       descriptor read of client 0 may have ``ARVALID`` sampled high for the
+       first time later than one edge after the stop edge. ``STATUS`` must read
+       ``ENABLED`` 0, and ``irq_o[0]``, which carries ``DRAINED`` alone, must
+       rise within 8 cycles of the stop edge or of the last response to a
+       request of client 0, whichever is later. Only entries whose descriptor
+       read ended before the stop edge may run. After the next enable the
+       first descriptor read must start at ``HEAD``, and every entry must
+       complete once.
+   * - ``test_halt_with_fetch_waiting``
+     - 115
+     - As ``test_disable_with_fetch_waiting``, but the record of entry 0 is
+       answered with SLVERR, and its response is held so that the B
+       handshake comes 0, 1, 2, 3, 5, 8, 12, 16 or 23 cycles after the
+       ``TAIL`` write completes. The stop edge is the edge after that
+       handshake, from which the client is halted with cause 2 and
+       ``FAIL_INDEX`` 0, and ``STATUS`` must read 0x24 until it drains. With
+       0 cycles, the halt takes effect on the first edge at which the block
+       can use the new ``TAIL``.
    * - ``test_weight_change``
      - 107
      - Four clients with 28 jobs each. Every 300 cycles all four weights are

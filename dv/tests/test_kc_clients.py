@@ -2,12 +2,12 @@ from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, Event, RisingEdge, with_timeout
 
 import kc_model as km
 import kc_stimulus as st
-from kc_env import (BEAT, CLOCK_NS, DOT_UNITS, JOB_STRIDE, MEM_BASE, MEM_SIZE, Client, Env, cycle_now, stretched,
-                    value_of)
+from kc_env import (BEAT, CLOCK_NS, DOT_UNITS, JOB_STRIDE, LATENCY, MAX_READS, MEM_BASE, MEM_SIZE, Client, Env,
+                    cycle_now, stretched, value_of)
 from kc_measure import at_count, figure
 
 SLVERR = 2
@@ -890,3 +890,317 @@ async def test_register_access(dut):
         await final_checks(env, clients, "register access")
 
     await guarded(env, body(), 40000)
+
+
+# stop while a descriptor read waits for a read id
+
+WAITING_ENTRIES = 10
+LOAD_DEPTH = 16
+SLOW_READS = 250
+FAST_READS = 3
+PILE_UP = 400
+DRAIN_SLACK = 8
+DISABLE_OFFSETS = (0, 1, 2, 3, 5, 8, 12, 16, 24)
+HALT_OFFSETS = (0, 1, 2, 3, 5, 8, 12, 16, 23)
+RECORD_HOLD = 1500
+
+
+class Request:
+    def __init__(self, ident, address, length, offered):
+        self.ident = ident
+        self.address = address
+        self.length = length
+        self.offered = offered
+        self.accepted = None
+        self.finished = None
+        self.response = None
+
+
+class PortLog:
+    """Edges of every AR offer and handshake, last R beat, AW and B handshake, and rise of irq_o[0].
+
+    A read is offered at the first edge at which ARVALID is sampled high.
+    """
+
+    def __init__(self, env):
+        self.dut = env.dut
+        self.reads = []
+        self.open_reads = {}
+        self.offer = None
+        self.writes = []
+        self.open_writes = deque()
+        self.irq_rises = []
+        self.irq = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.rst_ni) != 1:
+                continue
+            now = cycle_now()
+            if value_of(dut.m_axi_rvalid) == 1 and value_of(dut.m_axi_rready) == 1 and value_of(dut.m_axi_rlast) == 1:
+                request = self.open_reads.pop(value_of(dut.m_axi_rid), None)
+                if request is not None:
+                    request.finished = now
+            self._sample_ar(now)
+            if value_of(dut.m_axi_awvalid) == 1 and value_of(dut.m_axi_awready) == 1:
+                request = Request(value_of(dut.m_axi_awid), value_of(dut.m_axi_awaddr), 0, now)
+                request.accepted = now
+                self.writes.append(request)
+                self.open_writes.append(request)
+            if value_of(dut.m_axi_bvalid) == 1 and value_of(dut.m_axi_bready) == 1:
+                bid = value_of(dut.m_axi_bid)
+                for request in self.open_writes:
+                    if request.ident == bid:
+                        request.finished = now
+                        request.response = value_of(dut.m_axi_bresp)
+                        self.open_writes.remove(request)
+                        break
+            irq = (value_of(dut.irq) or 0) & 1
+            if irq and not self.irq:
+                self.irq_rises.append(now)
+            self.irq = irq
+
+    def _sample_ar(self, now):
+        dut = self.dut
+        if value_of(dut.m_axi_arvalid) != 1:
+            self.offer = None
+            return
+        if self.offer is None:
+            self.offer = Request(value_of(dut.m_axi_arid), value_of(dut.m_axi_araddr), value_of(dut.m_axi_arlen), now)
+            self.reads.append(self.offer)
+        if value_of(dut.m_axi_arready) == 1:
+            self.offer.accepted = now
+            self.open_reads[self.offer.ident] = self.offer
+            self.offer = None
+
+    def reads_open_at(self, edge):
+        return sum(1 for r in self.reads if r.accepted is not None and r.accepted <= edge
+                   and (r.finished is None or r.finished > edge))
+
+
+def entries_of(read, ring):
+    first = (read.address - ring.base) // BEAT
+    return [first + beat for beat in range(read.length + 1)]
+
+
+async def keep_loaded(env, client, allocator, tag, stop):
+    """Keep LOAD_DEPTH order-16 jobs queued until stop is set, then collect the rest."""
+    while not stop.is_set():
+        count = LOAD_DEPTH - len(client.pending)
+        if count > 0:
+            for desc in st.spd_jobs(env, env.rng, allocator, [16] * count, tag):
+                client.post(desc)
+            tag += count
+            await client.ring_doorbell()
+        if not await client.collect(STALL, keep=LOAD_DEPTH - 1):
+            return False
+    return await client.collect(STALL)
+
+
+def start_access(env, client, offset, data):
+    address = km.client_address(client, offset)
+    env.regs.start_write(address, data)
+    return env.model.write(address, data)
+
+
+async def stop_with_fetch_waiting(dut, seed, offset, halt):
+    env = await start(dut, seed)
+    rng = env.rng
+    clients = await make_clients(env, sizes=(64, 64, 64, 64))
+    victim = clients[0]
+    ring = victim.ring
+    ring_end = ring.entry_address(ring.size)
+    low, high = st.window(0)
+    await env.client_write(0, km.IRQ_ENABLE, km.IRQ_DRAINED)
+    env.restrict_traffic()
+    allocators = [st.window_allocator(c) for c in CLIENTS]
+    label = f"{'halt' if halt else 'disable'} at {offset}"
+
+    # client 0 is answered after a few cycles, hence the negative delay
+    memory = env.memory
+    memory.delay_reads(low, high, FAST_READS - LATENCY)
+    for c in (1, 2, 3):
+        memory.delay_reads(*st.window(c), SLOW_READS - LATENCY)
+    memory.b_latency = 0
+    memory.respond_next_cycle = True
+    log = PortLog(env)
+    stop_loads = Event()
+    loads = [cocotb.start_soon(keep_loaded(env, clients[c], allocators[c], 0xC000 + 0x1000 * c, stop_loads))
+             for c in (1, 2, 3)]
+
+    # added to the read delay of clients 1 to 3 around the stop, so their reads hold every read id
+    pile_up = (st.window(1)[0], st.window(3)[1], PILE_UP)
+
+    def owned(request, is_read):
+        if is_read:
+            return low <= request.address < high
+        return request.ident == 1 or low <= request.address < high
+
+    async def wait_for(condition, budget, message):
+        start_cycle = cycle_now()
+        while not condition():
+            if cycle_now() - start_cycle > budget:
+                env.error(f"{label}: {message} after {budget} cycles")
+                env.finish()
+            await RisingEdge(dut.clk)
+
+    async def body():
+        # entry 0 runs alone, and in the halt variant its record response is held and fails
+        entry = ring.entry_address(0)
+        if halt:
+            rule = memory.fail_writes(entry, entry + BEAT, SLVERR, awid=1, count=1)
+            release = cycle_now() + RECORD_HOLD
+            memory.hold_responses(1, release)
+        victim.post(st.spd_jobs(env, rng, allocators[0], [2], 0xC000)[0])
+        await victim.ring_doorbell()
+        if halt:
+            await wait_for(lambda: any(w.ident == 1 and w.address == entry for w in log.writes),
+                           RECORD_HOLD - 2 * PILE_UP, "record of entry 0 not written")
+            await ClockCycles(dut.clk, release - PILE_UP - cycle_now())
+        else:
+            env.check(await victim.collect(STALL), f"{label}: entry 0 not completed")
+        memory.read_delays.append(pile_up)
+
+        for desc in st.spd_jobs(env, rng, allocators[0], rng.integers(2, 9, WAITING_ENTRIES), 0xC001):
+            victim.post(desc)
+        waiting = [(index, job.desc) for index, _, _, job in victim.pending if index > 0]
+
+        # TAIL and the stop
+        if not halt:
+            await wait_for(lambda: len(log.open_reads) == MAX_READS, STALL, "read ids never all in use")
+        async with env.regs.lock:
+            if halt:
+                # the held response is sampled one edge after release, the TAIL write two edges after it starts
+                env.check(cycle_now() < release - offset - 2,
+                          f"{label}: stimulus: register port busy when the TAIL write was due")
+                await ClockCycles(dut.clk, max(1, release - offset - 2 - cycle_now()))
+            refused = start_access(env, 0, km.TAIL, victim.tail)
+            if not halt and offset == 0:
+                refused_stop = start_access(env, 0, km.CTRL, 0)
+            error, _ = await env.regs.finish()
+            tail_edge = cycle_now()
+            env.check(bool(error) == refused, f"{label}: TAIL write pslverr {error}")
+            if not halt:
+                if offset:
+                    await ClockCycles(dut.clk, offset)
+                    refused_stop = start_access(env, 0, km.CTRL, 0)
+                error, _ = await env.regs.finish()
+                stop_edge = cycle_now()
+                env.check(bool(error) == refused_stop, f"{label}: CTRL write pslverr {error}")
+            await env.regs.host.wait()
+
+        if halt:
+            def failed_record():
+                return next((w for w in log.writes if w.ident == 1 and w.address == entry and w.finished), None)
+
+            await wait_for(lambda: failed_record() is not None, RECORD_HOLD, "record response of entry 0 missing")
+            memory.b_holds.pop(1, None)
+            record = failed_record()
+            env.check(record.response == SLVERR and rule["hits"] == [entry],
+                      f"{label}: record of entry 0 answered {record.response}, rule hits {rule['hits']}")
+            stop_edge = record.finished + 1
+            env.model.halt(0, km.HALT_RECORD_WRITE, 0)
+        memory.read_delays.remove(pile_up)
+
+        # STATUS until drained
+        expected = HALTED | km.HALT_RECORD_WRITE << 4 if halt else 0
+        while True:
+            status = await env.client_read(0, km.STATUS, check=False)
+            env.check(status & ~DRAINED == expected,
+                      f"{label}: STATUS 0x{status:x} at cycle {cycle_now()}, expected 0x{expected:x} until drained")
+            drained = next((rise for rise in log.irq_rises if rise > tail_edge), None)
+            if status & DRAINED and drained is not None:
+                break
+            if cycle_now() - stop_edge > stretched(4000):
+                env.error(f"{label}: not drained {cycle_now() - stop_edge} cycles after the stop, STATUS 0x{status:x}")
+                env.finish()
+        env.model.became_drained(0)
+        await ClockCycles(dut.clk, 32)
+        cut = cycle_now()
+
+        # every read id was in use from the TAIL write to the stop
+        busy = min(log.reads_open_at(edge) for edge in range(tail_edge, stop_edge + 1))
+        env.check(busy == MAX_READS, f"{label}: stimulus: only {busy} reads outstanding between the TAIL write "
+                  f"at cycle {tail_edge} and the stop edge {stop_edge}")
+
+        # no descriptor read of client 0 rises after the stop edge
+        descriptor_reads = [r for r in log.reads if ring.base <= r.address < ring_end and r.offered > tail_edge]
+        late = [r for r in descriptor_reads if r.offered >= stop_edge + 2]
+        for read in late[:4]:
+            env.error(f"{label}: descriptor read of entries {entries_of(read, ring)} offered on AR at cycle "
+                      f"{read.offered}, {read.offered - stop_edge} cycles after the stop edge {stop_edge}")
+
+        # DRAINED once the last request of client 0 that may still run has ended
+        quiet = stop_edge
+        for requests, is_read in ((log.reads, True), (log.writes, False)):
+            for request in requests:
+                if not owned(request, is_read) or request in late or request.offered > drained:
+                    continue
+                if request.finished is None or request.finished > drained:
+                    env.error(f"{label}: DRAINED at cycle {drained} with {'read' if is_read else 'write'} "
+                              f"0x{request.address:08x} outstanding since cycle {request.offered}")
+                else:
+                    quiet = max(quiet, request.finished)
+        env.check(drained - quiet <= DRAIN_SLACK,
+                  f"{label}: DRAINED at cycle {drained}, {drained - quiet} cycles after the last request of "
+                  f"client 0 ended at cycle {quiet} (stop edge {stop_edge})")
+
+        # only descriptors whose read ended before the stop may have run
+        arrived = set()
+        for read in descriptor_reads:
+            if read.finished is not None and read.finished < stop_edge:
+                arrived.update(entries_of(read, ring))
+        executed = set()
+        for index, desc in waiting:
+            a_end = desc.a_addr + km.round_up(km.a_bytes(desc.order), BEAT)
+            if any(desc.a_addr <= r.address < a_end and r.offered <= cut for r in log.reads):
+                executed.add(index)
+            if any(w.ident == 1 and w.address == ring.entry_address(index) for w in log.writes):
+                executed.add(index)
+        env.check(executed <= arrived, f"{label}: entries {sorted(executed - arrived)} ran although their "
+                  f"descriptors arrived after the stop")
+        env.check(executed == set(range(1, 1 + len(executed))), f"{label}: entries {sorted(executed)} ran out of order")
+        head = await victim.sync_head()
+        env.check(head == 1 + len(executed), f"{label}: HEAD {head} after the drain, {len(executed)} entries ran")
+        check_untouched(env, victim, label)
+        for register in km.CLIENT_REGISTERS.values():
+            await env.read_reg(km.client_address(0, register), label=f"{label} drained: ")
+        env.check_irq(f"{label} drained: ")
+        env.log.info(f"{label}: TAIL write at cycle {tail_edge}, stop edge {stop_edge} ({stop_edge - tail_edge} "
+                     f"later) with {busy} reads outstanding, {len(descriptor_reads) - len(late)} descriptor reads of "
+                     f"client 0 up to the stop and {len(late)} after it, DRAINED at {drained}, {drained - quiet} "
+                     f"cycles after the last request of client 0 ended, HEAD {head}")
+
+        # enabled again, fetching resumes at HEAD
+        stop_loads.set()
+        await env.client_write(0, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+        enabled = cycle_now()
+        await victim.enable()
+        env.check(await victim.collect(stretched(6000)), f"{label}: entries after the enable not completed")
+        resumed = [r for r in log.reads if ring.base <= r.address < ring_end and r.offered > enabled]
+        env.check(resumed and resumed[0].address == ring.entry_address(head),
+                  f"{label}: first descriptor read after the enable at "
+                  f"{[hex(r.address) for r in resumed[:1]]}, expected entry {head}")
+        for read in resumed:
+            env.check(read.address >= ring.entry_address(head),
+                      f"{label}: entry {(read.address - ring.base) // BEAT} read again after the enable")
+
+        env.check(all([await task for task in loads]), f"{label}: loaded clients stalled")
+        await final_checks(env, clients, label)
+
+    await guarded(env, body(), 30000)
+
+
+@cocotb.test(timeout_time=stretched(300), timeout_unit="us")
+@cocotb.parametrize(offset=DISABLE_OFFSETS)
+async def test_disable_with_fetch_waiting(dut, offset):
+    await stop_with_fetch_waiting(dut, 114, offset, halt=False)
+
+
+@cocotb.test(timeout_time=stretched(300), timeout_unit="us")
+@cocotb.parametrize(offset=HALT_OFFSETS)
+async def test_halt_with_fetch_waiting(dut, offset):
+    await stop_with_fetch_waiting(dut, 115, offset, halt=True)
