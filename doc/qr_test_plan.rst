@@ -51,7 +51,9 @@ Top-level suites
        ``test_qr04_full_load_zero_rows``, ``test_qr_read_errors``,
        ``test_qr_write_errors``, ``test_qr_bad_descriptors``,
        ``test_qr_disable_and_drain``, ``test_qr_halts``,
-       ``test_qr_random_mix``, ``test_qr_read_error_timing``
+       ``test_qr_random_mix``, ``test_qr_read_error_timing``,
+       ``test_qr_disable_with_fetch_waiting``,
+       ``test_qr_halt_with_fetch_waiting``
    * - ``test-qr-traffic``
      - ``test_kc_qr_traffic.py``
      - ``test_qr_traffic_mixed``, ``test_qr_traffic_weight_change``,
@@ -274,6 +276,26 @@ Corner cases
      - ``test_qr_traffic_disable_drain``, ``test_qr_disable_and_drain``
    * - Each halt cause and its recovery
      - ``test_qr_halts``, ``test_qr_traffic_halts``
+   * - A disable 2 to 26 cycles, or a record-error halt 0 to 23 cycles,
+       after the ``TAIL`` write of a client whose descriptor read waits for
+       a read ID
+     - ``test_qr_disable_with_fetch_waiting`` and
+       ``test_qr_halt_with_fetch_waiting``, nine placements of the stop each,
+       with a reset between them. The other three clients keep 16 problems
+       of 32 x 8 queued, and their reads are answered after 250 cycles,
+       those of the stopped client after 3. ``TAIL`` is written while all 16
+       read IDs are outstanding, one of them with another client's
+       descriptor read that rose within the last 40 cycles. The stop is the
+       edge at which the ``CTRL`` write completes, or the edge after the
+       handshake of the failing record response. A descriptor read of the
+       client whose ``ARVALID`` is first sampled high two edges or more
+       after the stop fails the run. So does ``DRAINED`` missing from
+       ``irq_o`` or from a ``STATUS`` read 8 cycles after the client's last
+       record response or the last beat of a read that rose before the
+       stop. None of the ten waiting entries may run before the enable, and
+       the first descriptor read after it must start at the first entry
+       that was not dispatched. A run whose read was issued before the stop
+       does not test the rule and fails as well.
    * - Reset in mid-traffic and an APB access in the first cycle after reset
      - ``test_qr_reset_in_traffic``
    * - Saturation of x

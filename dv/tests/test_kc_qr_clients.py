@@ -2,13 +2,15 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotbext.axi.axi_channels import AxiBTransaction
 
 import kc_model as km
 import kc_qr_model as qm
-from kc_env import BEAT, cycle_now, value_of
+from kc_env import BEAT, CLOCK_NS, LATENCY, MAX_READS, cycle_now, value_of
 from kc_measure import figure
-from kc_qr_env import STALL_BUDGET, Task, conclude, random_problem, records, run_batch, run_together, setup, window_of
+from kc_qr_env import (STALL_BUDGET, Task, conclude, random_problem, records, run_batch, run_together, setup,
+                       start_clients, window_of)
 
 SLVERR = 2
 DECERR = 3
@@ -506,3 +508,353 @@ async def test_qr_read_error_timing(dut):
     env.check(not missed, f"read error timing: rows {missed} were never read as often as planned")
     env.check(all(len(c.results) == 36 for c in clients[1:]), "read error timing: other clients' records missing")
     conclude(env, "read error timing")
+
+
+STOP_QUEUED = 16
+STOP_ENTRIES = 10
+STOP_DISABLE_GAPS = (0, 1, 2, 3, 5, 8, 12, 16, 24)
+STOP_HALT_GAPS = (0, 1, 2, 3, 5, 8, 12, 16, 23)
+FAST_READ = 3
+SLOW_READ = 250
+YOUNG_FETCH = 40
+DRAIN_ALLOWANCE = 8
+HALT_STATUS = 0x24
+HELD_FOREVER = 10**9
+RUN_CYCLES = 150000
+
+
+class StopProbe:
+    """AR requests from the edge at which ARVALID is first sampled high, completed APB writes and irq_o rises."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rises = []
+        self.writes = []
+        self.irq_rises = []
+        self.presented = None
+        self.irq = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.rst_ni) != 1:
+                self.presented = None
+                self.irq = 0
+                continue
+            now = cycle_now()
+            if value_of(dut.m_axi_arvalid) == 1:
+                if self.presented is None:
+                    self.presented = (now, value_of(dut.m_axi_arid), value_of(dut.m_axi_araddr),
+                                      value_of(dut.m_axi_arlen))
+                    self.rises.append(self.presented)
+                if value_of(dut.m_axi_arready) == 1:
+                    self.presented = None
+            if all(value_of(s) == 1 for s in (dut.s_apb_psel, dut.s_apb_penable, dut.s_apb_pready, dut.s_apb_pwrite)):
+                self.writes.append((now, value_of(dut.s_apb_paddr), value_of(dut.s_apb_pwdata)))
+            irq = value_of(dut.irq) or 0
+            for c in range(km.NUM_CLIENTS):
+                if irq >> c & 1 and not self.irq >> c & 1:
+                    self.irq_rises.append((now, c))
+            self.irq = irq
+
+    def write_edge(self, client, offset, data, since):
+        address = km.client_address(client, offset)
+        return next((edge for edge, a, d in self.writes if edge >= since and a == address and d == data), None)
+
+
+async def cycle_watchdog(env, cycles, label):
+    await ClockCycles(env.dut.clk, cycles)
+    env.error(f"{label}: not finished after {cycles} cycles")
+    env.finish()
+
+
+def shape_memory(env):
+    """Client 0's reads answered after FAST_READ cycles, the other clients' after SLOW_READ, write responses at once."""
+    memory = env.memory
+    memory.clear_rules()
+    memory.b_latency = 0
+    memory.b.clear_pause_generator()
+    memory.b.pause = False
+
+    # the delays add to the memory's own latency
+    for c in range(km.NUM_CLIENTS):
+        low, high = window_of(c)
+        memory.delay_reads(low, high, (FAST_READ if c == 0 else SLOW_READ) - LATENCY)
+
+
+async def keep_queued(env, client, rng, state):
+    """Keep STOP_QUEUED 32 x 8 factor jobs posted, topping up as records return, and stay off APB while quiet."""
+    rung = client.tail
+    while state["feed"]:
+        if not state["quiet"]:
+            await client.sync_head()
+            while len(client.pending) < STOP_QUEUED:
+                tag = 0x1000 * client.index + (len(client.results) + len(client.pending)) % 0x1000
+                client.post(Task(*random_problem(rng, 32, 8), 0, tag))
+        if client.tail != rung and not state["quiet"]:
+            rung = client.tail
+            await client.ring_doorbell()
+        await ClockCycles(env.dut.clk, 50)
+    if client.tail != rung:
+        await client.ring_doorbell()
+
+
+async def busy_moment(env, probe, clients, limit):
+    """Wait until every read ID is outstanding and one holds another client's descriptor read that rose lately."""
+    rings = [env.record_ranges[client.index] for client in clients[1:]]
+    start = cycle_now()
+    while cycle_now() - start < limit:
+        await RisingEdge(env.dut.clk)
+        reads = env.monitor.reads
+        if len(reads) < MAX_READS:
+            continue
+        now = cycle_now()
+        for edge, arid, address, _ in reversed(probe.rises[-64:]):
+            if now - edge > YOUNG_FETCH:
+                break
+            if reads.get(arid) == address and any(low <= address < high for low, high in rings):
+                return edge
+    return None
+
+
+async def writes_apart(env, first, second, gap):
+    """Two APB writes with gap idle cycles between them, so the second completes gap + 2 edges after the first."""
+    regs = env.regs
+    expected = [env.model.write(address, data) for address, data in (first, second)]
+    async with regs.lock:
+        regs.host.write_nowait(*first, strb=0xF, prot=0)
+        if gap == 0:
+            regs.host.write_nowait(*second, strb=0xF, prot=0)
+        errors = [(await regs.completions.get())[0]]
+        if gap:
+            # queued between edges, so the host starts it at the next edge whichever coroutine wakes first
+            if gap > 1:
+                await ClockCycles(env.dut.clk, gap - 1)
+            await Timer(CLOCK_NS / 3, "ns")
+            regs.host.write_nowait(*second, strb=0xF, prot=0)
+        errors.append((await regs.completions.get())[0])
+        await regs.host.wait()
+    for (address, data), error, want in zip((first, second), errors, expected):
+        env.check(bool(error) == want, f"apb write 0x{address:03x} = 0x{data:x}: pslverr {error}, expected {int(want)}")
+
+
+async def write_and_fail_record(env, write, gap, awid):
+    """An APB write, and the held record response of awid answered with SLVERR gap cycles after the write starts."""
+    regs = env.regs
+    expected = env.model.write(*write)
+    async with regs.lock:
+        regs.host.write_nowait(*write, strb=0xF, prot=0)
+        if gap:
+            await ClockCycles(env.dut.clk, gap)
+        await env.memory.b.send(AxiBTransaction(bid=awid, bresp=SLVERR))
+        error, _ = await regs.completions.get()
+        await regs.host.wait()
+    env.check(bool(error) == expected, f"apb write 0x{write[0]:03x} = 0x{write[1]:x}: pslverr {error}, "
+              f"expected {int(expected)}")
+
+
+async def wait_for(env, condition, limit):
+    start = cycle_now()
+    while not condition():
+        if cycle_now() - start > limit:
+            return False
+        await RisingEdge(env.dut.clk)
+    return True
+
+
+async def stop_with_fetch_waiting(env, rng, clients, probe, halt, gap, label):
+    """One run of the scenario, and whether client 0's descriptor read was still waiting at the stop."""
+    dut = env.dut
+    client = clients[0]
+    ring_low, ring_high = env.record_ranges[0]
+    window_low, window_high = window_of(0)
+    env.monitor.trace = []
+    trace = env.monitor.trace
+    shape_memory(env)
+    state = {"feed": True, "quiet": False}
+    feeders = [cocotb.start_soon(keep_queued(env, other, rng, state)) for other in clients[1:]]
+    await env.client_write(0, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+    await env.client_write(0, km.IRQ_ENABLE, km.IRQ_DRAINED)
+
+    # entry 0 runs to its record, whose response the halt run holds and later answers itself
+    first = client.ring.entry_address(0)
+    if halt:
+        held = env.memory.fail_writes(first, first + BEAT, SLVERR, awid=1, count=1)
+        env.memory.hold_responses(1, HELD_FOREVER)
+    client.post(Task(*random_problem(rng, 4, 2), 0, 0x0C00))
+    await client.ring_doorbell()
+    if halt:
+        env.check(await wait_for(env, lambda: held["hits"], STALL_BUDGET), f"{label}: record of entry 0 not written")
+        env.memory.b_holds.pop(1)
+    else:
+        await client.collect(STALL_BUDGET)
+
+    jobs = [client.post(Task(*random_problem(rng, 4, 2), int(rng.integers(0, 2)), 0x0C01 + i))
+            for i in range(STOP_ENTRIES)]
+    busy = await busy_moment(env, probe, clients, STALL_BUDGET)
+    env.check(busy is not None, f"{label}: every read ID never held with another client's descriptor read")
+
+    # TAIL and the stop, with the feeders off APB until the drain
+    state["quiet"] = True
+    since = cycle_now()
+    if halt:
+        await write_and_fail_record(env, (km.client_address(0, km.TAIL), client.tail), gap, 1)
+        answered = await wait_for(env, lambda: any(e[1] == "b" and e[2] == 1 and e[0] >= since for e in trace),
+                                  STALL_BUDGET)
+        env.check(answered, f"{label}: the failing record response never taken")
+        response = next((e[0] for e in trace if e[1] == "b" and e[2] == 1 and e[0] >= since), since)
+        stop = response + 1
+        env.model.halt(0, km.HALT_RECORD_WRITE, 0)
+    else:
+        await writes_apart(env, (km.client_address(0, km.TAIL), client.tail), (km.client_address(0, km.CTRL), 0),
+                           gap)
+        stop = probe.write_edge(0, km.CTRL, 0, since)
+    tail = probe.write_edge(0, km.TAIL, client.tail, since)
+    env.check(tail is not None and stop is not None, f"{label}: TAIL or CTRL write not seen on APB")
+    if tail is None or stop is None:
+        return False
+
+    # STATUS from the stop until DRAINED
+    polls = []
+    while not polls or not polls[-1][1] & 2:
+        if cycle_now() - stop > STALL_BUDGET:
+            env.error(f"{label}: client 0 not drained {STALL_BUDGET} cycles after the stop")
+            break
+        status = await env.client_read(0, km.STATUS, check=False)
+        polls.append((cycle_now(), status))
+    if polls[-1][1] & 2:
+        env.model.became_drained(0)
+    state["quiet"] = False
+
+    # a read that waited at the stop would rise within the other clients' latency
+    await ClockCycles(dut.clk, 2 * SLOW_READ)
+    await client.sync_head()
+    for offset in km.CLIENT_REGISTERS.values():
+        await env.read_reg(km.client_address(0, offset), label=f"{label} drained: ")
+
+    # descriptor reads of client 0 after the TAIL write, up to now
+    fetches = [rise for rise in probe.rises if ring_low <= rise[2] < ring_high and rise[0] > tail]
+    for edge, arid, address, length in fetches:
+        if edge >= stop + 2:
+            env.error(f"{label}: descriptor read 0x{address:08x} len {length} of client 0 rose on AR at edge "
+                      f"{edge}, {edge - stop} cycles after the stop edge {stop} (TAIL at edge {tail})")
+    early = [rise for rise in fetches if rise[0] <= stop + 1]
+
+    # an early read must complete, and only entries whose beats all came before the stop may run
+    kept = set()
+    for edge, arid, address, length in early:
+        done = next((e[0] for e in trace if e[1] == "r" and e[2] == arid and e[3] == address and e[0] > edge), None)
+        env.check(done is not None, f"{label}: descriptor read 0x{address:08x} of client 0 from edge {edge} "
+                  f"never completed")
+        if done is not None and done < stop:
+            kept.update(range((address - ring_low) // BEAT, (address - ring_low) // BEAT + length + 1))
+
+    # DRAINED once every record response and every read allowed to rise are in, a late read does not count
+    allowed = {(arid, address) for _, arid, address, _ in early}
+    ends = [e[0] for e in trace if e[1] == "b" and e[2] == 1]
+    for edge, kind, arid, address, *_ in trace:
+        if kind != "r" or address is None or not window_low <= address < window_high:
+            continue
+        if edge < tail or not ring_low <= address < ring_high or (arid, address) in allowed:
+            ends.append(edge)
+    ready = max([stop] + ends)
+    rise = next((edge for edge, c in probe.irq_rises if c == 0 and edge > stop), None)
+    if rise is None:
+        env.error(f"{label}: irq_o[0] never rose for DRAINED after the stop edge {stop}")
+    elif not ready < rise <= ready + DRAIN_ALLOWANCE:
+        env.error(f"{label}: DRAINED on irq_o[0] at edge {rise}, client 0 had nothing outstanding from edge "
+                  f"{ready} (stop edge {stop})")
+    base = HALT_STATUS if halt else 0
+    wrong = [(edge, status) for edge, status in polls if status & ~2 != base]
+    soon = [edge for edge, status in polls if status & 2 and edge <= ready]
+    late = [edge for edge, status in polls if not status & 2 and edge >= ready + DRAIN_ALLOWANCE]
+    if wrong:
+        env.error(f"{label}: STATUS 0x{wrong[0][1]:02x} at edge {wrong[0][0]} after the stop edge {stop}, "
+                  f"expected 0x{base:02x} with or without DRAINED")
+    if soon:
+        env.error(f"{label}: STATUS DRAINED at edge {soon[0]} while client 0 had work until edge {ready}")
+    if late:
+        env.error(f"{label}: STATUS without DRAINED in {len(late)} reads from edge {late[0]} to {late[-1]}, "
+                  f"client 0 had nothing outstanding from edge {ready} (stop edge {stop})")
+
+    await env.client_write(0, km.IRQ_STATUS, km.IRQ_DONE | km.IRQ_ERROR | km.IRQ_DRAINED)
+    since = cycle_now()
+    await client.enable()
+    enabled = probe.write_edge(0, km.CTRL, 1, since)
+    if enabled is None:
+        env.error(f"{label}: the enable write not seen on APB")
+        return False
+
+    # none of the new entries ran before the enable unless its descriptor beats came before the stop
+    ran = set()
+    for index, job in enumerate(jobs, 1):
+        rows = (job.desc.a_addr, job.desc.a_addr + BEAT * job.desc.rows)
+        record = client.ring.entry_address(index)
+        reads = [r[0] for r in probe.rises if tail < r[0] < enabled and rows[0] <= r[2] < rows[1]]
+        writes = [e[0] for e in trace if e[1] == "aw" and e[2] == 1 and e[3] == record and tail < e[0] < enabled]
+        if reads or writes:
+            ran.add(index)
+            if index not in kept:
+                env.error(f"{label}: entry {index} ran before the enable, row reads at edges {reads[:2]}, "
+                          f"record at edges {writes[:1]} (stop edge {stop})")
+    restart = 1
+    while restart in ran:
+        restart += 1
+
+    # fetching restarts at the first entry that was not dispatched
+    def refetch():
+        return next((r for r in probe.rises if r[0] > enabled and ring_low <= r[2] < ring_high), None)
+
+    env.check(await wait_for(env, lambda: refetch() is not None, STALL_BUDGET),
+              f"{label}: no descriptor read of client 0 after the enable")
+    again = refetch()
+    if again is not None:
+        env.check(again[2] == client.ring.entry_address(restart), f"{label}: the first descriptor read after the "
+                  f"enable is at 0x{again[2]:08x}, expected entry {restart} at 0x{client.ring.entry_address(restart):08x}")
+    await client.collect(STALL_BUDGET)
+    env.check(len(client.results) == 1 + STOP_ENTRIES, f"{label}: client 0 has {len(client.results)} records of "
+              f"{1 + STOP_ENTRIES}")
+
+    state["feed"] = False
+    for feeder in feeders:
+        await feeder
+    for other in clients[1:]:
+        await other.collect(STALL_BUDGET)
+    caught = not early
+    waited = "held at the stop" if caught else f"rose at edge {early[0][0]}"
+    env.log.info(f"{label}: TAIL at edge {tail}, stop at edge {stop} ({stop - tail} cycles later), "
+                 f"other client's descriptor read from edge {busy}, client 0 fetch {waited}, "
+                 f"DRAINED on irq_o at edge {rise}, {None if rise is None else rise - ready} cycles after the "
+                 f"last end, refetch from entry {restart}, {sum(len(c.results) for c in clients[1:])} other records")
+    env.monitor.trace = None
+    return caught
+
+
+async def fetch_waiting_sweep(dut, seed, halt, gaps, label):
+    env, rng, clients = await setup(dut, seed, 4, 64)
+    probe = StopProbe(env)
+    caught = []
+    for index, gap in enumerate(gaps):
+        if index:
+            await env.reset()
+            clients = await start_clients(env, 4, 64)
+        run = f"{label} gap {gap}"
+        watchdog = cocotb.start_soon(cycle_watchdog(env, RUN_CYCLES, run))
+        caught.append(await stop_with_fetch_waiting(env, rng, clients, probe, halt, gap, run))
+        watchdog.cancel()
+        env.check_memory(run)
+    missed = [gap for gap, held in zip(gaps, caught) if not held]
+    env.check(not missed, f"{label}: client 0's descriptor read was not waiting at the stop for gaps {missed}")
+    conclude(env, label)
+
+
+@cocotb.test()
+async def test_qr_disable_with_fetch_waiting(dut):
+    await fetch_waiting_sweep(dut, 2101, False, STOP_DISABLE_GAPS, "disable with fetch waiting")
+
+
+@cocotb.test()
+async def test_qr_halt_with_fetch_waiting(dut):
+    await fetch_waiting_sweep(dut, 2201, True, STOP_HALT_GAPS, "halt with fetch waiting")
