@@ -20,11 +20,14 @@ PNR_QR_NETLIST = $(call pnr_base,$(PNR_QR_DIR),kc_qr,results)/6_final.v
 # $(call pnr_flow,dir,block,config,netlist)
 # The netlist and constraints are copied in by hand and marked old with -o,
 # because the flow would otherwise synthesize the RTL itself. pnr_clocks.tcl aligns the
-# virtual port clock with the clock tree from the floorplan on.
+# virtual port clock with the clock tree from the floorplan on, and pnr_routed_repair.tcl
+# repairs limits and timing on the extracted wires after detailed route, which the flow
+# does not do.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/$(3) WORK_HOME=$(1) \
   OPENROAD_EXE=$$(command -v $(PNR_BIN)) NUM_CORES=$(PNR_CORES) \
   PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
+  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl \
   SYNTH_NETLIST_FILES=$(4) \
   -o $(call pnr_base,$(1),$(2),results)/1_2_yosys.v -o $(call pnr_base,$(1),$(2),results)/1_2_yosys.sdc
 
