@@ -236,17 +236,14 @@ unless a count is named.
 | Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times (seven properties of the shared arbiter exist only under the QR parameters) | `make coverage` |
 | Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs of `kc_chol` | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
-| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +18.7 ps (the tool's layout estimate +55 ps), 645,519 cells, 98,911 um2 | `make synth` |
-| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +39.7 ps (the tool's layout estimate +43 ps), 579,530 cells, 89,573 um2 | `make synth DOTS=4` |
+| Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +30.8 ps (the tool's layout estimate +9 ps), 644,150 cells, 98,813 um2 | `make synth` |
+| Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +36.2 ps (the tool's layout estimate +55 ps), 579,626 cells, 89,589 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
-| Equivalence of the routed release netlist with its layout input | proved | proved, 655,324 cells, 76 s | `make equiv-layout` |
+| Equivalence of the routed release netlist with its layout input | proved | proved, 673,321 cells, 39 s | `make equiv-layout` |
 | Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
 
-Every row was measured on the current RTL, in which the shared issue
-arbiter has parameters for `kc_qr` that `kc_chol` leaves at their defaults.
-Synthesis gave the same netlists as before that change. Of the layouts
-below, only the eight-unit layout comes from the RTL before it and was not
-made again.
+Every row was measured on the current RTL. Of the layouts below, only the
+eight-unit layout comes from an earlier RTL and was not made again.
 
 ### QR engine
 
@@ -271,11 +268,11 @@ made again.
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
-| The same soak, seeds 1 to 30 | every seed passes | 30 of 30 seeds pass, 3,671 jobs, 2,807 records, 250 read and 219 write errors, 114 bad descriptors, 123 window errors, 170 halts, 103 disables, 41 resets, 1,401 weight writes, 929,945 cycles | `make soak-qr SEEDS=30` |
+| The same soak, seeds 1 to 30 | every seed passes | 30 of 30 seeds pass, 3,721 jobs, 2,857 records, 250 read and 219 write errors, 114 bad descriptors, 123 window errors, 170 halts, 103 disables, 41 resets, 1,374 weight writes, 916,162 cycles | `make soak-qr SEEDS=30` |
 | Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store (rows, exponent stages, exponent outcome, exponent arithmetic), RAM wrapper, back substitution, the issue arbiter under the QR parameters, and the scheduler at a reduced size (one record per job, ring order, no tag or slot held twice, kept slots free) | every proof passes, unbounded where induction closes | 9 of 9 unbounded, and the 6 cover runs reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
-| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +175.5 ps (the tool's layout estimate +15 ps), 443,203 cells, 68,744 um2 | `make synth-qr` |
+| Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +134.2 ps (the tool's layout estimate +26 ps), 444,727 cells, 68,842 um2 | `make synth-qr` |
 | Equivalence of every module of that netlist with its RTL module, the modules below it as boxes | every module proved | 21 of 21 proved: the top, the nine rotation lanes one at a time, the generator, the square root, the back-substitution step, and the register file, scheduler, DMA, sequencer, rotation array, R store, back substitution and reset synchronizer | `make equiv-qr` |
 | Layout to GDS at 3.0 ns (see "Place and route") | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, antenna, slew, capacitance and fanout violations, setup +315.8 ps at WC, hold +19.3 ps at BC, 477,923 cells and 5 macros | `make pnr-qr` |
 | Equivalence of the routed netlist with its layout input, which is the netlist above | proved | proved, register by register, 477,923 cells, 37 s | `make equiv-layout-qr` |
@@ -298,25 +295,27 @@ external registers and follows the arrival of the clock at the registers
 inside from the floorplan on. The configuration is described in the layout
 configuration notes in `syn/`.
 
-The eight-unit layout of `kc_chol` comes from the RTL before the shared
-arbiter gained its QR parameters and was not made again. The layouts of
+The eight-unit layout of `kc_chol` comes from an earlier RTL, before the
+shared arbiter gained its QR parameters and before a stopped client's
+waiting descriptor reads were withdrawn, and from a flow without the repair
+after detailed route. It was not made again. The layouts of
 release 1.0 of `kc_chol`, made with the port delays taken against the clock
 at its port, needed about 21,900 hold buffers with four units and met setup
 at WC with +229.7 ps (four units) and +94.9 ps (eight).
 
 | Figure | Target | `kc_chol`, four dot units (release) | `kc_chol`, eight dot units | `kc_qr` |
 | --- | --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +103.5 ps, 0 | +126.9 ps, 0 | +315.8 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +18.4 ps, 0 | +18.2 ps, 0 | +19.3 ps, 0 |
-| Setup worst slack, total negative slack, BC | no negative slack | +831.6 ps, 0 | +825.9 ps, 0 | +962.7 ps, 0 |
-| Hold worst slack, total negative slack, WC | no negative slack | +52.5 ps, 0 | +51.0 ps, 0 | +49.3 ps, 0 |
-| Hold buffers left by repair | none stated | 13,441 (7,161 at the clock tree step, 6,280 at global route) | 15,372 (8,767 and 6,605) | 10,258 (7,563 and 2,695) |
-| Cells after synthesis | none stated | 579,530 | 645,519 | 443,203 |
-| Cells after routing (no fill or tap cells), macros | none stated | 655,324, 2 | 733,047, 2 | 477,923, 5 |
-| Core area, utilization | none stated | 199,072 um2, 48.2% | 219,800 um2, 48.3% | 150,788 um2, 47.4% |
+| Setup worst slack, total negative slack, WC | no negative slack | +74.6 ps, 0 | +126.9 ps, 0 | +315.8 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +20.7 ps, 0 | +18.2 ps, 0 | +19.3 ps, 0 |
+| Setup worst slack, total negative slack, BC | no negative slack | +812.5 ps, 0 | +825.9 ps, 0 | +962.7 ps, 0 |
+| Hold worst slack, total negative slack, WC | no negative slack | +52.4 ps, 0 | +51.0 ps, 0 | +49.3 ps, 0 |
+| Hold buffers left by repair | none stated | 10,313 (6,334 at the clock tree step, 3,975 at global route, 4 after detailed route) | 15,372 (8,767 and 6,605) | 10,258 (7,563 and 2,695) |
+| Cells after synthesis | none stated | 579,626 | 645,519 | 443,203 |
+| Cells after routing (no fill or tap cells), macros | none stated | 673,321, 2 | 733,047, 2 | 477,923, 5 |
+| Core area, utilization | none stated | 199,072 um2, 48.3% | 219,800 um2, 48.3% | 150,788 um2, 47.4% |
 | Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
 | Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory, machine shared with other jobs | none stated | 36.5 min, 8.3 GB (four cores) | 29.6 min, 9.4 GB (four cores) | 23.2 min, 6.8 GB (six cores) |
+| Run time and peak memory, machine shared with other jobs | none stated | 34.3 min, 8.9 GB (three cores) | 29.6 min, 9.4 GB (four cores) | 23.2 min, 6.8 GB (six cores) |
 
 Each figure was printed by `make pnr DOTS=4`, `make pnr DOTS=8` or `make
 pnr-qr`, the hold-buffer count as `hold_buffers`, and the cells after
