@@ -392,7 +392,10 @@ Cholesky engine:
   array and its lanes, 25 of 25, `kc_dot_array` in 28 s). That netlist
   misses the clock in synthesis by 85.6 ps (the tool's layout estimate +4
   ps, 663,088 cells), so it was not laid out and the release layout still
-  comes from the flat netlist.
+  comes from the flat netlist. These kept builds and their proofs come from
+  the RTL before stopped clients' waiting descriptor reads were withdrawn
+  and before synthesis took its second gate order for `kc_chol`, and were
+  not made again.
 - The gate-level run uses the platform's plain flip-flop models for
   `DFFHQNx1` to `DFFHQNx3` instead of its table models, which ran about nine
   times slower. Both give an unknown output for an unknown data input.
@@ -441,6 +444,11 @@ Cholesky engine:
   of `make soak-ci` do not meet that case. The QR soak holds a lock across
   both. The same lock in the Cholesky soak changes its drawn traffic and
   figures, so it was left out there.
+- `test_job_tags` counts a job as holding its tag from its first read of A
+  to its record on AW. A tag is free again when the DMA takes the record,
+  and up to five records then wait in the DMA before AW, so the count can
+  pass the tag limits that the test checks by up to five and the test could
+  fail on a correct design. It has not failed.
 - The test environment keeps the address range of a descriptor that ends
   with `BAD_DESC` or `WINDOW_ERR` until the entry is reused, and keeps
   forbidden ranges for the whole test, so a test must not point a bad
