@@ -188,8 +188,8 @@ when a cover point of its test plan or a cover property of its RTL is never
 hit, unless the property is listed with its reason as unreachable or as
 waived (`make coverage-qr` runs the QR part alone). `make formal` runs the
 SymbiYosys proofs in `dv/formal/`, of both blocks. `make mutants`
-applies the 68 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
-`kc_chol`, 32 in `kc_qr`) to copies of the RTL and fails if one survives
+applies the 70 deliberate test bugs of `dv/mutants/mutants.csv` (36 in
+`kc_chol`, 34 in `kc_qr`) to copies of the RTL and fails if one survives
 that is neither proved equivalent nor waived. The Python packages are
 installed into `build/venv` from `dv/requirements.txt`.
 
@@ -269,7 +269,7 @@ eight-unit layout comes from an earlier RTL and was not made again.
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
 | Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
 | The same soak, seeds 1 to 30 | every seed passes | 30 of 30 seeds pass, 3,721 jobs, 2,857 records, 250 read and 219 write errors, 114 bad descriptors, 123 window errors, 170 halts, 103 disables, 41 resets, 1,374 weight writes, 916,162 cycles | `make soak-qr SEEDS=30` |
-| Mutants of `kc_qr` (32 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 28 killed, 4 proved equivalent, none waived | `make mutants` |
+| Mutants of `kc_qr` (34 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 29 killed, 4 proved equivalent, 1 waived (q17, its reason in the table) | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store (rows, exponent stages, exponent outcome, exponent arithmetic), RAM wrapper, back substitution, the issue arbiter under the QR parameters, and the scheduler at a reduced size (one record per job, ring order, no tag or slot held twice, kept slots free) | every proof passes, unbounded where induction closes | 9 of 9 unbounded, and the 6 cover runs reach every checked case | `make formal` |
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +134.2 ps (the tool's layout estimate +26 ps), 444,727 cells, 68,842 um2 | `make synth-qr` |
