@@ -240,7 +240,7 @@ unless a count is named.
 | Synthesis at 3.0 ns, slow corner, four dot units | no negative slack in the netlist or the layout estimate | +36.2 ps (the tool's layout estimate +55 ps), 579,626 cells, 89,589 um2 | `make synth DOTS=4` |
 | Equivalence of the eight-unit block, synthesized unit by unit | every unit proved | 10 of 10 units proved | `make equiv` |
 | Equivalence of the routed release netlist with its layout input | proved | proved, 673,321 cells, 39 s | `make equiv-layout` |
-| Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles | `make gls` |
+| Gate-level run of the routed release netlist from unknown values | every test passes, control outputs known after reset | 4 of 4 tests pass (reset, orders 1 to 16, failures up to the last column, a read error), 15,963 cycles (1,016 s) | `make gls` |
 
 Every row was measured on the current RTL. Of the layouts below, only the
 eight-unit layout comes from an earlier RTL and was not made again.
