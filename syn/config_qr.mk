@@ -9,3 +9,6 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# macros placed by hand (see macro_place_qr.tcl)
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macro_place_qr.tcl
