@@ -274,8 +274,8 @@ eight-unit layout comes from an earlier RTL and was not made again.
 | Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +134.2 ps (the tool's layout estimate +26 ps), 444,727 cells, 68,842 um2 | `make synth-qr` |
 | Equivalence of every module of that netlist with its RTL module, the modules below it as boxes | every module proved | 21 of 21 proved: the top, the nine rotation lanes one at a time, the generator, the square root, the back-substitution step, and the register file, scheduler, DMA, sequencer, rotation array, R store, back substitution and reset synchronizer | `make equiv-qr` |
-| Layout to GDS at 3.0 ns (see "Place and route") | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, antenna, slew, capacitance and fanout violations, setup +315.8 ps at WC, hold +19.3 ps at BC, 477,923 cells and 5 macros | `make pnr-qr` |
-| Equivalence of the routed netlist with its layout input, which is the netlist above | proved | proved, register by register, 477,923 cells, 37 s | `make equiv-layout-qr` |
+| Layout to GDS at 3.0 ns (see "Place and route") | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, antenna, slew, capacitance and fanout violations, setup +79.2 ps at WC, hold +19.9 ps at BC, 479,928 cells and 5 macros | `make pnr-qr` |
+| Equivalence of the routed netlist with its layout input, which is the netlist above | proved | proved, register by register, 479,928 cells, 47 s | `make equiv-layout-qr` |
 | Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles | `make gls-qr` |
 
 ## Place and route
@@ -305,24 +305,26 @@ at WC with +229.7 ps (four units) and +94.9 ps (eight).
 
 | Figure | Target | `kc_chol`, four dot units (release) | `kc_chol`, eight dot units | `kc_qr` |
 | --- | --- | --- | --- | --- |
-| Setup worst slack, total negative slack, WC | no negative slack | +74.6 ps, 0 | +126.9 ps, 0 | +315.8 ps, 0 |
-| Hold worst slack, total negative slack, BC | no negative slack | +20.7 ps, 0 | +18.2 ps, 0 | +19.3 ps, 0 |
-| Setup worst slack, total negative slack, BC | no negative slack | +812.5 ps, 0 | +825.9 ps, 0 | +962.7 ps, 0 |
-| Hold worst slack, total negative slack, WC | no negative slack | +52.4 ps, 0 | +51.0 ps, 0 | +49.3 ps, 0 |
-| Hold buffers left by repair | none stated | 10,313 (6,334 at the clock tree step, 3,975 at global route, 4 after detailed route) | 15,372 (8,767 and 6,605) | 10,258 (7,563 and 2,695) |
-| Cells after synthesis | none stated | 579,626 | 645,519 | 443,203 |
-| Cells after routing (no fill or tap cells), macros | none stated | 673,321, 2 | 733,047, 2 | 477,923, 5 |
-| Core area, utilization | none stated | 199,072 um2, 48.3% | 219,800 um2, 48.3% | 150,788 um2, 47.4% |
+| Setup worst slack, total negative slack, WC | no negative slack | +74.6 ps, 0 | +126.9 ps, 0 | +79.2 ps, 0 |
+| Hold worst slack, total negative slack, BC | no negative slack | +20.7 ps, 0 | +18.2 ps, 0 | +19.9 ps, 0 |
+| Setup worst slack, total negative slack, BC | no negative slack | +812.5 ps, 0 | +825.9 ps, 0 | +821.1 ps, 0 |
+| Hold worst slack, total negative slack, WC | no negative slack | +52.4 ps, 0 | +51.0 ps, 0 | +35.5 ps, 0 |
+| Hold buffers left by repair | none stated | 10,313 (6,334 at the clock tree step, 3,975 at global route, 4 after detailed route) | 15,372 (8,767 and 6,605) | 10,545 (8,745 and 1,800, none after detailed route) |
+| Cells after synthesis | none stated | 579,626 | 645,519 | 444,727 |
+| Cells after routing (no fill or tap cells), macros | none stated | 673,321, 2 | 733,047, 2 | 479,928, 5 |
+| Core area, utilization | none stated | 199,072 um2, 48.3% | 219,800 um2, 48.3% | 150,998 um2, 47.4% |
 | Routing DRC, antenna violations, unrouted nets | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
 | Slew, capacitance and fanout violations | 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
-| Run time and peak memory, machine shared with other jobs | none stated | 34.3 min, 8.9 GB (three cores) | 29.6 min, 9.4 GB (four cores) | 23.2 min, 6.8 GB (six cores) |
+| Run time and peak memory, machine shared with other jobs | none stated | 34.3 min, 8.9 GB (three cores) | 29.6 min, 9.4 GB (four cores) | 24.3 min, 6.7 GB (three cores) |
 
 Each figure was printed by `make pnr DOTS=4`, `make pnr DOTS=8` or `make
 pnr-qr`, the hold-buffer count as `hold_buffers`, and the cells after
 synthesis by `make synth DOTS=4`, `make synth` and `make synth-qr`. In every
 layout the worst setup path at WC runs from `pwdata_i` through the register
 file to an APB output without a register, and carries hold buffers (see
-"Known issues").
+"Known issues"). The macros of `kc_qr` are placed by hand where the macro
+placer puts them, except one R store column (see the layout configuration
+notes).
 
 ## Known issues
 
@@ -362,12 +364,12 @@ QR engine:
   full-size scheduler has no proof, and the deficit round robin and the
   share rules are checked by simulation only.
 - The layout has the virtual port clock of `kc_chol`, with the same
-  consequences (see the Cholesky item on `clk_io` below): `clk_io` takes 244
-  and 504 ps in its routed constraints, and hold repair leaves 10,258
+  consequences (see the Cholesky item on `clk_io` below): `clk_io` takes 264
+  and 565 ps in its routed constraints, and hold repair leaves 10,545
   buffers. Its worst setup path at WC is the APB path from `pwdata_i` to
-  `prdata_o`, without a register, which carries hold buffers (+315.8 ps).
-- The layout flow removes registers whose outputs nothing reads, some 1,370
-  of the 89,866 in the QR netlist, most of them in the descriptor queues of
+  `prdata_o`, without a register, which carries hold buffers (+79.2 ps).
+- The layout flow removes registers whose outputs nothing reads, 1,369 of
+  the 89,866 in the QR netlist, most of them in the descriptor queues of
   the register file. The routed netlist is still proved equal to the
   netlist the layout started from.
 
@@ -407,15 +409,15 @@ Cholesky engine:
 - The port delays are taken against the virtual clock `clk_io`, which the
   router aligns with the arrival of `clk_i` at the registers. The clock
   reaches the registers of the block over a spread of about 350 ps, and
-  `clk_io` takes one early and one late latency for the whole block (342 and
-  681 ps in the routed constraints of the release layout, 397 and 760 ps
+  `clk_io` takes one early and one late latency for the whole block (320 and
+  659 ps in the routed constraints of the release layout, 397 and 760 ps
   with eight units). Hold from an input port is therefore checked against
   the earliest arrival, and a path straight from an input port to an output
   port against the earliest arrival at its start and the latest at its end.
-  Hold repair still leaves 13,441 buffers in the release layout (about
+  Hold repair still leaves 10,313 buffers in the release layout (about
   21,900 with the ports against `clk_i`) and 15,372 with eight units. The
   APB path from `pwdata_i` to `prdata_o`, which has no register, carries
-  some of them and sets the worst setup slack at WC in both layouts (+103.5
+  some of them and sets the worst setup slack at WC in both layouts (+74.6
   and +126.9 ps).
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
