@@ -233,7 +233,7 @@ unless a count is named.
 | Drain of a disabled client, net of memory time, factor and solve jobs | 2,048 cycles per job in a slot | factor jobs 3 cycles (606 whole), order-16 solves 263 cycles (1,358 whole) | `make test-clients` |
 | Solve of order 16 with four right-hand sides, added slot time | none stated | 388 cycles | `make test-solve` |
 | Constrained-random soak, four seeds | every seed passes | 4 of 4 seeds pass, 1,038 jobs, 249 errors injected | `make soak-ci` |
-| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.0% branches, 57 of 60 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 206 times (seven properties of the shared arbiter exist only under the QR parameters) | `make coverage` |
+| Line and branch coverage of the RTL, and its cover properties | 90%, every cover property that can be reached | 99.6% lines, 99.1% branches, 60 of 63 cover properties hit and the other 3 shown unreachable, slot reuse in the next cycle hit 215 times (seven properties of the shared arbiter exist only under the QR parameters) | `make coverage` |
 | Mutants of `kc_chol` (36 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most) | 35 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs of `kc_chol` | every proof passes | 11 of 11 (9 unbounded, 2 bounded at depths 10 and 13) | `make formal` |
 | Synthesis at 3.0 ns, slow corner, eight dot units | no negative slack in the netlist or the layout estimate | +30.8 ps (the tool's layout estimate +9 ps), 644,150 cells, 98,813 um2 | `make synth` |
@@ -267,16 +267,16 @@ eight-unit layout comes from an earlier RTL and was not made again.
 | x against `numpy.linalg.lstsq`, the same problems | within the specification's bound | 1,024 of 1,024 | `make qr-accuracy` |
 | Rotation generator, c and s against float64 | within the bound derived in its testbench (1.51 LSB of 2^-22) | 1.43 LSB | `make test-qr-gen` |
 | Unit testbenches of the generator, rotation array, DMA, R store, back substitution, scheduler and sequencer | every check passes | every check passes | `make test-qr-units` |
-| Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 379 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
+| Constrained-random soak of four clients with errors, halts, disables, weight changes and resets in traffic, four seeds | every seed passes | 4 of 4 seeds pass, 386 records, 114 errors injected, 6 resets | `make soak-qr-ci` |
 | The same soak, seeds 1 to 30 | every seed passes | 30 of 30 seeds pass, 3,721 jobs, 2,857 records, 250 read and 219 write errors, 114 bad descriptors, 123 window errors, 170 halts, 103 disables, 41 resets, 1,374 weight writes, 916,162 cycles | `make soak-qr SEEDS=30` |
 | Mutants of `kc_qr` (34 of the table's deliberate test bugs) | every one killed, proved equivalent or waived (two at most in the table) | 29 killed, 4 proved equivalent, 1 waived (q17, its reason in the table) | `make mutants` |
 | Formal proofs of the scoreboard with four contexts, R store (rows, exponent stages, exponent outcome, exponent arithmetic), RAM wrapper, back substitution, the issue arbiter under the QR parameters, and the scheduler at a reduced size (one record per job, ring order, no tag or slot held twice, kept slots free) | every proof passes, unbounded where induction closes | 9 of 9 unbounded, and the 6 cover runs reach every checked case | `make formal` |
-| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.7% branches, 136 of 139 cover properties hit, 3 shown unreachable | `make coverage` |
+| Line and branch coverage of the QR RTL, and its cover properties | 90%, every cover property that can be reached | 100.0% lines, 99.8% branches, 139 of 142 cover properties hit, 3 shown unreachable | `make coverage` |
 | Synthesis at 3.0 ns, slow corner, with the landing-buffer and R-store macros, units kept as modules | no negative slack in the netlist or the layout estimate | +134.2 ps (the tool's layout estimate +26 ps), 444,727 cells, 68,842 um2 | `make synth-qr` |
 | Equivalence of every module of that netlist with its RTL module, the modules below it as boxes | every module proved | 21 of 21 proved: the top, the nine rotation lanes one at a time, the generator, the square root, the back-substitution step, and the register file, scheduler, DMA, sequencer, rotation array, R store, back substitution and reset synchronizer | `make equiv-qr` |
 | Layout to GDS at 3.0 ns (see "Place and route") | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, 0 DRC, antenna, slew, capacitance and fanout violations, setup +79.2 ps at WC, hold +19.9 ps at BC, 479,928 cells and 5 macros | `make pnr-qr` |
 | Equivalence of the routed netlist with its layout input, which is the netlist above | proved | proved, register by register, 479,928 cells, 47 s | `make equiv-layout-qr` |
-| Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles | `make gls-qr` |
+| Gate-level run of the routed netlist from unknown values | every test passes, control outputs known after reset | 2 of 2 tests pass (reset, n from 1 to 8 with a read error), 4,809 cycles (510 s) | `make gls-qr` |
 
 ## Place and route
 
@@ -422,7 +422,7 @@ Cholesky engine:
 - Solutions have a fixed format with 12 bits of headroom, so a
   well-conditioned system returns x with few fraction bits. The solve steps
   start only after the last column of L and do not overlap it.
-- Three of the 60 cover properties of the RTL cannot be reached by legal
+- Three of the 63 cover properties of the RTL cannot be reached by legal
   stimulus, and `make coverage` accepts them only as listed exceptions, each
   with its reason. They (`done_same_cycle_c`, `store_read_during_write_c`,
   `store_recip_read_during_write_c`) are coincidences that the pipeline
